@@ -188,16 +188,111 @@ reaches state 0 at K + 3 by exactly one such path, and
 * ``beta_K(s) = S(s) - max over s of S(s)``, computed exactly and stored in
   10 bits.
 
-Decided bits
-------------
+Early state decision
+--------------------
 
-Early state decision is not built in this release, so every decided flag is
-written as 0. Its word format is fixed now. A flagged extrinsic word holds the
-decided bit at full magnitude (+127 for 0, -127 for 1) and its hard bit equals
-the decided bit. A decoder that reads a flagged word uses the value as its
-a-priori and writes the word back unchanged, unless it derives a decided bit of
-its own for that position, in which case it writes its own bit. A received
-decided bit never prunes a branch or masks a state.
+Early state decision follows J. Lindblom, *Turbo Decoding with Early State
+Decisions*, Linköping University, 2008 (Chapter 4). A job enables it with the
+ESD bit and gives a threshold ``T`` (0 to 255) and a start iteration ``S`` (1
+to 8). Decisions are made in half-iterations ``h >= 2S - 1``. A start
+iteration beyond the job's iteration limit is legal and decides nothing.
+
+Stages and decided states
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The state of stage ``k`` is the encoder state before input ``k``, the state
+that ``alpha_k`` describes. Each decoder keeps a decided state ``D_k`` (or
+"undecided") for every stage ``k`` of 0 to K - 1. Decided states are kept for
+the rest of the job and never change. A stage at local index
+``j = k - tW`` of its segment can be decided only if ``j >= 2``, so no engine
+decides the first M - 1 = 2 stages of its segment.
+
+For a decided state ``D``, ``F_a(D)`` is the set of states reachable from
+``D`` in exactly ``a`` trellis steps and ``B_b(D)`` the set of states from
+which ``D`` is reached in exactly ``b`` steps (``a``, ``b`` = 1 or 2). Both
+count either input on every step.
+
+Possible states
+~~~~~~~~~~~~~~~
+
+While the forward recursion of half-iteration ``h`` produces ``alpha_k``, the
+possible set ``P_k`` is the AND, over the decided stages ``k - 2``, ``k - 1``,
+``k + 1`` and ``k + 2`` that lie in the same segment as ``k``, of
+``F_1(D_{k-1})``, ``F_2(D_{k-2})``, ``B_1(D_{k+1})`` and ``B_2(D_{k+2})``. A
+stage that is not decided adds no term, and with no term ``P_k`` holds all
+eight states. Stages ``k - 1`` and ``k - 2`` count as decided when they were
+decided in an earlier half-iteration of the decoder or earlier in this one.
+Stages ``k + 1`` and ``k + 2`` count only with decisions of earlier
+half-iterations.
+
+Decision
+~~~~~~~~
+
+In a half-iteration with decisions, a stage ``k`` that is not yet decided and
+has ``j >= 2`` becomes a candidate when exactly one state ``c`` has
+``alpha_k(c) = 0`` and every other state has ``alpha_k(s) < -T``. The
+candidate is accepted, ``D_k = c``, when ``c`` is in ``P_k``. The forward
+recursion continues with the computed ``alpha``, decided or not.
+
+Forward metrics used by the backward unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The extrinsic of stage ``k`` uses, in place of ``alpha_k``:
+
+* for a decided stage (decided earlier or accepted in this half-iteration),
+  the implied vector, 0 at ``D_k`` and -128 at the other seven states,
+* for any other stage, ``alpha_k(s)`` for ``s`` in ``P_k`` and
+  ``min(alpha_k(s), -128)`` for the other states.
+
+The second rule holds impossible states at or below the floor without adding
+anything to the forward recursion. The backward recursion is unchanged.
+
+Decided bits
+~~~~~~~~~~~~
+
+When stages ``k`` and ``k + 1`` of one segment are both decided, input
+``u_k`` is decided: ``u_k = D_{k+1}[2] ^ D_k[1] ^ D_k[0]``. Stage
+``tW + W - 1`` never gives a decided bit, because stage ``(t + 1)W`` is never
+decided.
+
+A flagged extrinsic word (decided flag 1) holds the decided bit at full
+magnitude (+127 for 0, -127 for 1) with the hard bit equal to the decided bit.
+At stage ``k`` the decoder writes, in this order of precedence:
+
+#. its own decided bit ``u_k``, when it has one: a flagged word of ``u_k``,
+   hard decision ``u_k``,
+#. otherwise, when the word it read is flagged, that word unchanged: hard
+   decision equal to the hard bit read, changed flag 0,
+#. otherwise the computed word of the extrinsic section with a decided flag
+   of 0.
+
+The changed flag is ``(hard decision != hard bit read)`` in every case, and 1
+in the first half-iteration of the job. A flagged word read is used as
+a-priori like any other (``La`` = ±127 in ``G``). It never prunes a branch or
+masks a state, because it can contradict a state the reader decided earlier.
+When the two decoders disagree, each writes its own bit in its own
+half-iterations, so the word alternates and the job cannot become sign-stable.
+With early state decision off no word is ever flagged.
+
+Decided-state memory
+~~~~~~~~~~~~~~~~~~~~
+
+Engine ``t`` keeps the decided states of its own stages, for each decoder, in
+16-bit words of four stages. Word ``i`` of decoder ``d`` is at address
+``384 d + i`` and holds local stages ``4i`` to ``4i + 3``, stage ``j`` in bits
+``4(j mod 4) + 3`` (decided flag) down to ``4(j mod 4)`` (state). A segment
+uses ``ceil(W / 4)`` words per decoder. Bits of stages at or beyond W are
+written as zero.
+
+The first half-iteration with decisions of each decoder (``h = 2S - 1`` for
+decoder 1, ``h = 2S`` for decoder 2) reads no word, treats every stage as
+undecided whatever the memory holds, and writes every word of its segment. A
+later half-iteration of that decoder reads every word once, ahead of the
+stages that use it, and writes back only the words that gained a decision. A
+half-iteration before the decoder's first with decisions neither reads nor
+writes the memory. A stage decided in an earlier half-iteration skips both
+the write and the read of its forward metrics, and a stage accepted in this
+half-iteration skips both as well.
 
 Stopping
 --------
@@ -280,7 +375,8 @@ Parameter checks
 A job is checked at dispatch, and a failing job touches no memory. The
 parameter error (``STATUS_PARAM``) covers:
 
-* an encode job, HARQ combining, or early state decision enabled (not built),
+* an encode job or HARQ combining (not built),
+* early state decision enabled with a start iteration of 0,
 * K not in the LTE table, F not below K, f1 not in 1 to K - 1, f2 not in 0 to
   K - 1,
 * iteration limit outside 1 to 8, CRC length above 24, extrinsic scale outside

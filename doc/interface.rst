@@ -243,23 +243,35 @@ word           bits   field         meaning
                                     the completion, 0 for a job that failed
                                     at dispatch
 2 ``TAG``      31:0   TAG           the descriptor's tag
-3 to 9         31:0   ACCESS[m]     SRAM accesses of memory m, below
-10 to 15              reserved      read as zero
+3 to 13        31:0   ACCESS[m]     SRAM access counter m, below
+14 to 15              reserved      read as zero
 ============== ====== ============= ==========================================
 
-=== =========================================================
-m   memory
-=== =========================================================
-0   LLR buffer sets (word reads and writes)
-1   extrinsic memory
-2   hard-decision buffers
-3   state-metric arrays
-4   boundary-metric memories
-5   decided-state memories
-6   column buffers
-=== =========================================================
+=== ================ ==================================================
+m   name             counts
+=== ================ ==================================================
+0   ``LLR_RD``       LLR buffer-set word reads
+1   ``LLR_WR``       LLR buffer-set word writes
+2   ``EXTR_RD``      extrinsic-memory word reads
+3   ``EXTR_WR``      extrinsic-memory word writes
+4   ``METRIC_RD``    forward-metric array reads
+5   ``METRIC_WR``    forward-metric array writes
+6   ``DECIDED_RD``   decided-state memory word reads
+7   ``DECIDED_WR``   decided-state memory word writes
+8   ``BOUNDARY``     boundary-metric memory reads and writes
+9   ``HARD``         hard-decision buffer reads and writes
+10  ``DROPPED``      accesses of every class by half-iterations after
+                     the one whose decisions were output
+=== ================ ==================================================
 
-The access counters read zero in this release.
+Each counter counts the cycles in which a RAM wrapper of its class has its
+enable high for the job, one per wrapper and cycle, and saturates at
+0xFFFFFFFF. Counters 0 to 9 cover the job's load, the half-iterations 1 to
+HALF_ITERS with the CRC sweeps of their hard decisions, and the output. The
+work of a half-iteration that a CRC stop aborts or drops depends on when the
+verdict arrives, so it is kept apart in counter 10. The rules that give each
+counter exactly are in the access-counter section below. A job that ends
+with a non-zero status reports every counter as zero.
 
 ============ ==================================================
 status       meaning

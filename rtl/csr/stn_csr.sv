@@ -52,7 +52,7 @@ module stn_csr
   localparam int unsigned AREA_LSB = RING_ADDR_W + 2;  // DESC and CMPL areas of 1 KB
   localparam int unsigned PERM_IDX_W = $clog2(SUBBLOCK_COLS);
   localparam int unsigned PERM_AREA_LSB = PERM_IDX_W + 2;
-  localparam int unsigned CMPL_USED = CMPL_ACC_BASE + ACC_MEMS;
+  localparam int unsigned CMPL_USED = CMPL_ACC_BASE + ACC_COUNTERS;
   localparam int unsigned REG_BITS_W = (IDX_W > PERM_W) ? IDX_W : PERM_W;  // widest register field
 
   // REGISTER FIELDS
@@ -587,7 +587,7 @@ module stn_csr
     cmpl_wdata[CMPL_RESULT][RESULT_HALF_LSB+:HALF_W] = i_cmpl.half_iters;
     cmpl_wdata[CMPL_CYCLES] = i_cmpl.cycles;
     cmpl_wdata[CMPL_TAG] = i_cmpl.tag;
-    for (int unsigned m = 0; m < ACC_MEMS; m++) begin
+    for (int unsigned m = 0; m < ACC_COUNTERS; m++) begin
       cmpl_wdata[CMPL_ACC_BASE+m] = i_cmpl.access[m];
     end
   end

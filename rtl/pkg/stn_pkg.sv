@@ -160,17 +160,35 @@ package stn_pkg;
   } llr_field_e;
 
   // MEMORY ACCESS COUNTERS
-  typedef enum logic [2:0] {
-    ACC_LLR      = 3'd0,
-    ACC_EXTR     = 3'd1,
-    ACC_HARD     = 3'd2,
-    ACC_METRIC   = 3'd3,
-    ACC_BOUNDARY = 3'd4,
-    ACC_DECIDED  = 3'd5,
-    ACC_COLUMN   = 3'd6
-  } acc_mem_e;
+  // Completion word CMPL_ACC_BASE + counter
+  typedef enum logic [3:0] {
+    ACC_LLR_RD     = 4'd0,
+    ACC_LLR_WR     = 4'd1,
+    ACC_EXTR_RD    = 4'd2,
+    ACC_EXTR_WR    = 4'd3,
+    ACC_METRIC_RD  = 4'd4,
+    ACC_METRIC_WR  = 4'd5,
+    ACC_DECIDED_RD = 4'd6,
+    ACC_DECIDED_WR = 4'd7,
+    ACC_BOUNDARY   = 4'd8,
+    ACC_HARD       = 4'd9,
+    ACC_DROPPED    = 4'd10
+  } acc_counter_e;
 
-  localparam int unsigned ACC_MEMS = 7;
+  localparam int unsigned ACC_COUNTERS = 11;
+  localparam int unsigned ACC_W = 32;  // saturating
+
+  // EARLY STATE DECISION
+  localparam int unsigned ESD_THRESH_W = 8;
+  localparam int unsigned DSTATE_PER_WORD = 4;  // stages of one decided-state word
+  localparam int unsigned DSTATE_WORD_W = DSTATE_PER_WORD * (STATE_W + 1);
+  localparam int unsigned DSTATE_WORDS = SEG_MAX / DSTATE_PER_WORD;  // per decoder, 384
+  localparam int unsigned DSTATE_ADDR_W = 10;  // 384 * decoder + word
+
+  typedef struct packed {
+    logic               decided;
+    logic [STATE_W-1:0] state;
+  } dstate_t;
 
   // PARSED DESCRIPTOR
   typedef struct packed {
@@ -180,7 +198,7 @@ package stn_pkg;
     logic [31:0]         sb_in_addr;
     logic [31:0]         llr_addr;
     logic [ITER_W-1:0]   esd_start;
-    logic [7:0]          esd_threshold;
+    logic [ESD_THRESH_W-1:0] esd_threshold;
     logic [CRC_MAX-1:0]  crc_poly;
     logic [CB_W-1:0]     ncb;
     logic [CB_W-1:0]     e;
@@ -204,7 +222,7 @@ package stn_pkg;
 
   // JOB REPORT FROM THE PIPELINE TO THE COMPLETION QUEUE
   typedef struct packed {
-    logic [ACC_MEMS-1:0][31:0] access;
+    logic [ACC_COUNTERS-1:0][ACC_W-1:0] access;
     logic [31:0]         cycles;
     logic [31:0]         tag;
     logic [HALF_W-1:0]   half_iters;

@@ -286,7 +286,7 @@ package csr_tb_pkg;
       cmpl_word[slot][0] = tb_result_word(c);
       cmpl_word[slot][1] = c.cycles;
       cmpl_word[slot][2] = c.tag;
-      for (int m = 0; m < 7; m++) cmpl_word[slot][3+m] = c.access[m];
+      for (int m = 0; m < ACC_COUNTERS; m++) cmpl_word[slot][3+m] = c.access[m];
       cmpl_irq[slot] = c.irq;
       // The earliest halting job in ring order is kept
       if (c.halt && !halted) begin
@@ -498,7 +498,7 @@ package csr_tb_pkg;
       c.half_iters = 5'($urandom_range(16, 0));
       c.cycles = $urandom;
       c.tag = d.tag;
-      for (int m = 0; m < ACC_MEMS; m++) c.access[m] = $urandom;
+      for (int m = 0; m < ACC_COUNTERS; m++) c.access[m] = $urandom;
       c.irq = d.irq;
       return c;
     endfunction
