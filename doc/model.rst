@@ -5,9 +5,9 @@ The reference model is a set of SystemVerilog classes in the package
 ``stn_model_pkg`` (``dv/model/stn_model_pkg.sv``). It is written from the
 decoder note and the interface note alone, and gives for every job the result
 that the block must show at its ports: status, stop reason, CRC result,
-half-iterations used, the soft-buffer and halt bits, the decoded bytes and the
-soft buffer written back. It is transaction-level, so it says nothing about
-cycles, bursts or access counts.
+half-iterations used, the soft-buffer and halt bits, the decoded or encoded
+bytes, the soft buffer written back and the access counters. It is
+transaction-level, so it says nothing about cycles or bursts.
 
 The package imports ``stn_pkg`` for the descriptor and the result codes and
 compiles with ``-Idv/model``. It reads the QPP table of TS 36.212 from
@@ -17,20 +17,23 @@ file named by ``+STN_QPP_TABLE=<path>``.
 Classes
 -------
 
-=================== ==========================================================
-class               role
-=================== ==========================================================
-``stn_job_model``   whole job from descriptor, column table and channel bytes
-``stn_job_result``  expected result, with ``compare()`` and ``describe()``
-``stn_param_check`` dispatch checks, ``check()`` gives OK, PARAM or QPP
-``stn_rm_model``    rate recovery and the circular-buffer geometry
-``stn_siso_model``  one constituent decoder, half-iteration by half-iteration
-``stn_turbo_model`` half-iteration loop, stop rules and bit packing
-``stn_qpp_table``   LTE block sizes, (f1, f2) pairs, pi and the permutation rule
-``stn_crc``         CRC register of the stopping rule
-``stn_channel``     test data: block with CRC, encoder, rate matching, AWGN
-``stn_rng``         seeded xorshift generator with Gaussian samples
-=================== ==========================================================
+==================== =========================================================
+class                role
+==================== =========================================================
+``stn_job_model``    whole job from descriptor, column table and channel bytes
+``stn_job_result``   expected result, with ``compare()`` and ``describe()``
+``stn_param_check``  dispatch checks, ``check()`` gives OK, PARAM or QPP
+``stn_access_model`` access counters 0 to 9 and the bound of counter 10
+``stn_rm_model``     rate recovery, HARQ combining, walks and the geometry
+``stn_siso_model``   one constituent decoder, half-iteration by half-iteration
+``stn_esd_model``    early-state-decision pieces for a unit testbench
+``stn_turbo_model``  half-iteration loop, stop rules and bit packing
+``stn_decode_trace`` one ``stn_half_record`` per half-iteration of a decode
+``stn_qpp_table``    LTE block sizes, (f1, f2) pairs, pi and the permutation rule
+``stn_crc``          CRC register of the stopping rule
+``stn_channel``      test data: block with CRC, encoder, rate matching, AWGN
+``stn_rng``          seeded xorshift generator with Gaussian samples
+==================== =========================================================
 
 Calling the model
 -----------------
@@ -40,15 +43,25 @@ A scoreboard normally needs two calls:
 .. code-block:: systemverilog
 
    stn_job_result expected;
-   expected = stn_job_model::run(desc, perm, llr);        // perm: int [32]
+   expected = stn_job_model::run(desc, perm, llr, sb_in); // perm: int [32]
    error = expected.compare(observed);                    // "" when equal
 
 ``run()`` applies the parameter checks first. A job that fails them gets
 ``STATUS_PARAM`` or ``STATUS_QPP``, no decoded bytes, and the soft-buffer
 invalid and halt bits when it asks for a soft-buffer write. A job that passes
-is rate-recovered as a first transmission, decoded, and returned with
-``ceil((K - F) / 8)`` decoded bytes. ``sb_out`` holds the Ncb soft-buffer bytes
-when SB_WRITE is set, and is empty otherwise.
+is rate-recovered (``sb_in`` holds the Ncb bytes at SB_IN and is needed only
+with HARQ), decoded, and returned with ``ceil((K - F) / 8)`` decoded bytes.
+``sb_out`` holds the Ncb soft-buffer bytes after the last walk when SB_WRITE
+is set, and is empty otherwise. ``access`` holds counters 0 to 9 exactly and
+``dropped_max`` the bound of counter 10, and ``compare_access()`` checks the
+eleven completion words against them. ``trace`` keeps one ``stn_half_record``
+per half-iteration (decided stages, metric and decided-state accesses per
+engine, decided bits, flagged words, changed flags).
+
+``stn_job_model::run_encode(desc, perm, info)`` gives the result of an encode
+job from the information bytes at LLR_ADDR: the encode checks of the interface
+note, then ``encoded``, the ``ceil(E / 8)`` rate-matched bytes, with every
+counter zero.
 
 When the testbench injects an AXI error, ``stn_job_model::axi_error(desc,
 stream)`` gives the expected result. It returns the parameter-check result for
@@ -79,6 +92,51 @@ engine creates one object per job and calls ``half_iteration()`` once per
 half-iteration with the inputs in the engine's stage order. The tail argument
 is X0, Z0, X1, Z1, X2, Z2 of that decoder.
 
+Early state decision
+--------------------
+
+``half_iteration_esd()`` adds four arguments to ``half_iteration()``: whether
+the half-iteration makes decisions (``h >= 2S - 1``), whether it is the
+decoder's first with decisions, the threshold, and the decided flags read with
+the a-priori. It returns the decided flag of every output word as well.
+``half_iteration()`` is the same call with decisions off and no flags. The
+decided states of both decoders stay in the object for the job, and after each
+call the object holds ``decided_new``, ``decided_total``, ``metric_stages[t]``
+(stages whose alpha was written and read), ``dstate_reads[t]`` and
+``dstate_writes[t]`` per engine. ``decided_state()``, ``decided_word()`` and
+``word_written()`` give the decided-state memory of an engine as the decoder
+note lays it out.
+
+``stn_esd_model`` holds the pieces of one stage as static functions for the
+``stn_esd`` testbench. States are 0 to 7 and -1 means undecided.
+
+======================================= =====================================
+function                                result
+======================================= =====================================
+``forward_set(state, steps)``           F_steps(state) as an 8-bit set
+``backward_set(state, steps)``          B_steps(state)
+``possible(dm2, dm1, dp1, dp2)``        P_k from the decided neighbours
+``candidate(alpha[8], thresh)``         the candidate state or -1, alpha as
+                                        stored (10 bits)
+``decided_bit(state_k, state_k1)``      u_k
+``connected(state_k, state_k1)``        one trellis branch joins the two
+``stored_vector(alpha, state, set, v)`` the vector the backward unit uses,
+                                        10 bits
+``pack_word(states[4])``                16-bit decided-state word
+``unpack_word(word, states[4])``        its four stages
+======================================= =====================================
+
+Access counters
+---------------
+
+``stn_access_model::predict()`` sums the per-half-iteration rules of the
+interface note over half-iterations 1 to H, taking D(h) and G(h) from the
+trace, and adds the LLR writes of every walk and the output reads of the
+hard-decision buffer. Counter 10 is bounded by a whole half-iteration H + 1
+with no decided stage and every decided-state word written, and the bound is
+zero unless the job stops by CRC before its limit without the sign rule also
+holding.
+
 Rules the model fixes
 ---------------------
 
@@ -92,6 +150,13 @@ The decoder note leaves a few points open. The model takes these rules:
   gets when two circular-buffer positions map to it.
 * An extrinsic sum beyond 12 bits stops the simulation, because the note
   states that it never happens.
+* An undecided stage of a decided-state word is written with its state bits
+  zero. The note fixes only the bits of stages beyond W.
+* A start iteration of 9 to 15 passes the checks and decides nothing, like
+  any start beyond the iteration limit.
+* ``check()`` still refuses an encode job, as the parameter list of the
+  decoder note does, while ``run_encode()`` follows the encode-job section
+  of the interface note.
 
 Self-test
 ---------
@@ -133,9 +198,35 @@ decode_noisy          noisy blocks decode with CRC pass after more than one
 decode_punctured      half rate with filler, reduced Ncb, every rv
 stop_rules            limit, sign stability, CRC before sign, CRC failure at
                       the limit
+esd_pieces            look-up sets against the trellis, P_k, the candidate
+                      test at the threshold, stored vectors, word format
+esd_off_identical     eight jobs give the digest of the model before early
+                      state decision, also with a start beyond the limit
+esd_strong            at a strong channel, pass by pass: no decision at local
+                      index 0 or 1, decisions never change, decided states
+                      one and two stages apart are joined, every decided bit
+                      and flagged word follows the precedence, metric and
+                      decided-state accesses per engine, and the job equals
+                      a decode loop written again in the test
+esd_precedence        own decided bits override flagged words of the other
+                      decoder, other flagged words pass on unchanged
+esd_disagree          decoders with different parity blocks decide different
+                      bits, so the job never becomes sign-stable
+esd_first             a job's first half-iteration ignores stale memory and
+                      decided states, first decisions followed by a CRC
+                      failure at the limit
+counters              hand-computed counters at K = 40 and K = 1,056, the
+                      worked example at K = 6,144, the bound of counter 10,
+                      several walks, zero on error
+harq                  hand-computed soft buffers of three walks, of 31, 31
+                      and -31 ending at 0, of input saturation and of a
+                      partial walk, and a retransmission that decodes
+encode                encoder and walk written again in the test, with
+                      filler, every rv, repetition and padding, and the
+                      encode checks
 ===================== =======================================================
 
-The test runs in under 2 s. A K = 6,144 job with eight iterations takes
+The test runs in under 4 s. A K = 6,144 job with eight iterations takes
 about 0.15 s in the model, block generation included.
 
 Frame error rate

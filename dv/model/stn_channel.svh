@@ -77,7 +77,7 @@ class stn_channel;
     d2[k + 3] = int'(z2_tail[2]);
   endfunction
 
-  // E bits from k0 of rv, skipping nulls and wrapping at Ncb
+  // E bits from k0 of rv, skipping nulls and wrapping at Ncb as often as E needs
   static function void rate_match(int k, int f, int e, int ncb, int rv, input int perm[32],
       input int d0[], input int d1[], input int d2[], output bit e_bits[]);
     int stream[];
@@ -89,10 +89,12 @@ class stn_channel;
     stn_rm_model::cb_map(k, f, perm, stream, index);
     if (ncb > stream.size()) $fatal(1, "stn_channel: Ncb %0d above KW %0d", ncb, stream.size());
     e_bits = new[e];
+    count = 0;
+    for (q = 0; q < ncb; q++) if (stream[q] >= 0) count++;
+    if (count == 0) $fatal(1, "stn_channel: no non-null position within Ncb");
     start = stn_rm_model::k0(k, ncb, rv);
     count = 0;
     for (int j = 0; count < e; j++) begin
-      if (j >= 4 * ncb) $fatal(1, "stn_channel: no non-null position within Ncb");
       q = (start + j) % ncb;
       if (stream[q] < 0) continue;
       case (stream[q])

@@ -6,6 +6,7 @@ package stn_model_pkg;
 
   `include "stn_model_util.svh"
   `include "stn_rm_model.svh"
+  `include "stn_esd_model.svh"
   `include "stn_siso_model.svh"
   `include "stn_turbo_model.svh"
   `include "stn_job_model.svh"

@@ -28,6 +28,24 @@ class stn_rm_model;
     return ncb - 3 * nd(k) - 2 * f;
   endfunction
 
+  // N, the non-null positions below Ncb
+  static function int non_null(int k, int f, int ncb, input int perm[32]);
+    int stream[];
+    int index[];
+    int count;
+    cb_map(k, f, perm, stream, index);
+    count = 0;
+    for (int q = 0; q < ncb; q++) if (stream[q] >= 0) count++;
+    return count;
+  endfunction
+
+  // WK = ceil(E / N)
+  static function int walks(int k, int f, int e, int ncb, input int perm[32]);
+    int n;
+    n = non_null(k, f, ncb, perm);
+    return (e + n - 1) / n;
+  endfunction
+
   static function void check_perm(input int perm[32]);
     bit seen[32];
     foreach (perm[c]) begin
@@ -71,7 +89,8 @@ class stn_rm_model;
     return (x > m) ? m : (x < -m) ? -m : x;
   endfunction
 
-  // One walk from k0 over Ncb positions, then the natural-order streams
+  // Walks from k0 over Ncb positions until every LLR is taken, then the
+  // natural-order streams. An empty sb_old is a first transmission.
   static function void recover(int k, int f, int e, int ncb, int rv, input int perm[32],
       input byte llr[], input byte sb_old[], output int d0[], output int d1[], output int d2[],
       output byte sb_new[]);
@@ -81,30 +100,39 @@ class stn_rm_model;
     int taken;
     int q;
     int fresh;
-    int old;
     int value;
+    int walk_count;
+    int non_null_count;
     cb_map(k, f, perm, stream, index);
     if (ncb > stream.size()) $fatal(1, "stn_rm_model: Ncb %0d above KW %0d", ncb, stream.size());
     if (sb_old.size() != 0 && sb_old.size() < ncb) $fatal(1, "stn_rm_model: old soft buffer shorter than Ncb");
     if (llr.size() < e) $fatal(1, "stn_rm_model: %0d LLRs given, E is %0d", llr.size(), e);
 
-    // walk
+    // s_0, nulls held at zero whatever the old buffer holds
     sb_new = new[ncb];
-    start = k0(k, ncb, rv);
-    taken = 0;
-    for (int j = 0; j < ncb; j++) begin
-      q = (start + j) % ncb;
+    non_null_count = 0;
+    for (q = 0; q < ncb; q++) begin
       if (stream[q] < 0) begin
         sb_new[q] = 0;
         continue;
       end
-      fresh = 0;
-      if (taken < e) begin
+      non_null_count++;
+      sb_new[q] = (sb_old.size() != 0) ? byte'(sat(int'(sb_old[q]), CH_MAX)) : 8'sd0;
+    end
+    walk_count = (e + non_null_count - 1) / non_null_count;
+
+    // walks, saturating walk by walk
+    start = k0(k, ncb, rv);
+    taken = 0;
+    for (int walk = 0; walk < walk_count; walk++) begin
+      for (int j = 0; j < ncb; j++) begin
+        q = (start + j) % ncb;
+        if (stream[q] < 0) continue;
+        if (taken >= e) break;
         fresh = sat(int'(llr[taken]), CH_MAX);
         taken++;
+        sb_new[q] = byte'(sat(int'(sb_new[q]) + fresh, CH_MAX));
       end
-      old = (sb_old.size() != 0) ? int'(sb_old[q]) : 0;
-      sb_new[q] = byte'(sat(old + fresh, CH_MAX));
     end
 
     // decoder streams

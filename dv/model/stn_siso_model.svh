@@ -21,6 +21,24 @@ class stn_siso_model;
   protected int g_sys[];
   protected int l_par[];
 
+  // early state decision, decided states of both decoders, -1 when undecided
+  protected int decided[];  // [dec][stage]
+  protected bit [7:0] possible_all[];  // P_k of this half-iteration
+  protected bit word_gained[];  // [t][word] of this half-iteration
+  protected bit [7:0] fwd_set[3][8];
+  protected bit [7:0] bwd_set[3][8];
+  int words;  // decided-state words per engine and decoder
+
+  // statistics of the last half-iteration
+  bit esd_active;  // the half-iteration made decisions
+  int decided_new;  // stages accepted in it
+  int decided_total;  // stages of the decoder decided after it
+  int metric_stages[4];  // stages whose alpha was written and read, per engine
+  int dstate_reads[4];  // decided-state words read, per engine
+  int dstate_writes[4];  // decided-state words written, per engine
+  int decided_bits;  // words written with the decoder's own decided bit
+  int flagged_kept;  // flagged words passed on unchanged
+
   function new(int k, bit max_log, int scale);
     int a;
     int r1;
@@ -38,6 +56,18 @@ class stn_siso_model;
     norm = new[k];
     g_sys = new[k];
     l_par = new[k];
+    decided = new[2 * k];
+    foreach (decided[i]) decided[i] = -1;
+    possible_all = new[k];
+    words = (this.w + DSTATE_PER_WORD - 1) / DSTATE_PER_WORD;
+    word_gained = new[4 * words];
+    for (int s = 0; s < 8; s++) begin
+      for (int steps = 1; steps <= 2; steps++) begin
+        fwd_set[steps][s] = stn_esd_model::forward_set(s, steps);
+        bwd_set[steps][s] = stn_esd_model::backward_set(s, steps);
+      end
+    end
+    clear_statistics();
 
     for (int s = 0; s < 8; s++) begin
       r1 = (s >> 2) & 1;
@@ -55,6 +85,44 @@ class stn_siso_model;
         input_into[sn][r] = (sn >> 2) ^ r2 ^ r;
       end
     end
+  endfunction
+
+  function void clear_statistics();
+    esd_active = 1'b0;
+    decided_new = 0;
+    decided_total = 0;
+    decided_bits = 0;
+    flagged_kept = 0;
+    for (int t = 0; t < 4; t++) begin
+      metric_stages[t] = w;
+      dstate_reads[t] = 0;
+      dstate_writes[t] = 0;
+    end
+  endfunction
+
+  function int last_of_segment(int t);
+    return t * w + w - 1;
+  endfunction
+
+  // Decided state of a stage in stage order, -1 when undecided
+  function int decided_state(int dec, int stage);
+    return decided[dec * k + stage];
+  endfunction
+
+  // Decided-state word i of engine t as the memory holds it after the last half-iteration
+  function bit [15:0] decided_word(int dec, int t, int i);
+    int states[4];
+    int local_index;
+    for (int n = 0; n < 4; n++) begin
+      local_index = DSTATE_PER_WORD * i + n;
+      states[n] = (local_index < w) ? decided[dec * k + t * w + local_index] : -1;
+    end
+    return stn_esd_model::pack_word(states);
+  endfunction
+
+  // The last half-iteration wrote word i of engine t
+  function bit word_written(int t, int i);
+    return esd_active && word_gained[t * words + i];
   endfunction
 
   // ARITHMETIC
@@ -128,6 +196,20 @@ class stn_siso_model;
   function void half_iteration(int dec, bit first_job, bit first_dec,
       input int sys[], input int par[], input int apr[], input bit hard_prev[], input int tail[6],
       output int ext[], output bit hard[], output bit changed[]);
+    bit none[];
+    bit flag[];
+    half_iteration_esd(dec, first_job, first_dec, 1'b0, 1'b0, 0, sys, par, apr, hard_prev, none, tail,
+                       ext, hard, changed, flag);
+  endfunction
+
+  // With decide set the half-iteration runs early state decision with threshold
+  // thresh. first_decide marks the decoder's first half-iteration with decisions,
+  // which starts from no decided state. flag_prev holds the decided flags read
+  // with the a-priori, and an empty array reads as all zero.
+  function void half_iteration_esd(int dec, bit first_job, bit first_dec, bit decide, bit first_decide,
+      int thresh, input int sys[], input int par[], input int apr[], input bit hard_prev[],
+      input bit flag_prev[], input int tail[6],
+      output int ext[], output bit hard[], output bit changed[], output bit flag[]);
     int vec[8];
     int next_vec[8];
     int c[8];
@@ -140,10 +222,36 @@ class stn_siso_model;
     int last;
     int n;
     int s0;
+    int dbase;
+    int local_index;
+    int state_m1;
+    int state_m2;
+    int state_p1;
+    int state_p2;
+    int choice;
+    bit [7:0] set;
+    bit flagged;
+    bit hard_read;
+    int own;
 
     if (dec < 0 || dec > 1) $fatal(1, "stn_siso_model: decoder %0d", dec);
     if (sys.size() != k || par.size() != k || apr.size() != k || hard_prev.size() != k)
       $fatal(1, "stn_siso_model: inputs must hold K = %0d stages", k);
+    if (flag_prev.size() != 0 && flag_prev.size() != k)
+      $fatal(1, "stn_siso_model: decided flags must hold K = %0d stages", k);
+    if (first_decide && !decide) $fatal(1, "stn_siso_model: first half-iteration with decisions but none made");
+
+    // decided states
+    clear_statistics();
+    esd_active = decide;
+    dbase = dec * k;
+    if (first_decide) for (int stage = 0; stage < k; stage++) decided[dbase + stage] = -1;
+    if (decide) begin
+      foreach (word_gained[i]) word_gained[i] = first_decide;
+      for (int t = 0; t < 4; t++) begin
+        dstate_reads[t] = first_decide ? 0 : words;
+      end
+    end
 
     // branch inputs
     for (int j = 0; j < k; j++) begin
@@ -159,6 +267,7 @@ class stn_siso_model;
     ext = new[k];
     hard = new[k];
     changed = new[k];
+    flag = new[k];
     new_beta = new[4 * nw * 8];
     tail_vector(tail, tail_beta);
 
@@ -172,6 +281,29 @@ class stn_siso_model;
       for (int stage = t * w; stage < (t + 1) * w; stage++) begin
         base = stage * 8;
         for (int s = 0; s < 8; s++) alpha_all[base + s] = vec[s];
+
+        // possible states and decision
+        if (decide) begin
+          local_index = stage - t * w;
+          state_m2 = (local_index >= 2) ? decided[dbase + stage - 2] : -1;
+          state_m1 = (local_index >= 1) ? decided[dbase + stage - 1] : -1;
+          state_p1 = (local_index + 1 < w) ? decided[dbase + stage + 1] : -1;
+          state_p2 = (local_index + 2 < w) ? decided[dbase + stage + 2] : -1;
+          set = 8'hFF;
+          if (state_m2 >= 0) set &= fwd_set[2][state_m2];
+          if (state_m1 >= 0) set &= fwd_set[1][state_m1];
+          if (state_p1 >= 0) set &= bwd_set[1][state_p1];
+          if (state_p2 >= 0) set &= bwd_set[2][state_p2];
+          possible_all[stage] = set;
+          if (local_index >= 2 && decided[dbase + stage] < 0) begin
+            choice = stn_esd_model::candidate(vec, thresh);
+            if (choice >= 0 && set[choice]) begin
+              decided[dbase + stage] = choice;
+              decided_new++;
+              word_gained[t * words + local_index / DSTATE_PER_WORD] = 1'b1;
+            end
+          end
+        end
         for (int sn = 0; sn < 8; sn++) begin
           s0 = 2 * (sn & 3);
           c[sn] = maxs_mod(vec[s0] + gamma(stage, s0, input_into[sn][0]),
@@ -196,8 +328,27 @@ class stn_siso_model;
           else vec[s] = tail_beta[s];
         end
         for (int stage = last; stage >= first; stage--) begin
-          extrinsic(stage, vec, first_job, first_job ? 1'b0 : hard_prev[stage],
-                    ext[stage], hard[stage], changed[stage]);
+          hard_read = first_job ? 1'b0 : hard_prev[stage];
+          flagged = !first_job && flag_prev.size() != 0 && flag_prev[stage];
+          extrinsic(stage, vec, first_job, hard_read, decide ? decided[dbase + stage] : -1,
+                    decide ? possible_all[stage] : 8'hFF, ext[stage], hard[stage], changed[stage]);
+
+          // output word by precedence
+          own = -1;
+          if (decide && stage < last_of_segment(t) && decided[dbase + stage] >= 0 && decided[dbase + stage + 1] >= 0)
+            own = int'(stn_esd_model::decided_bit(decided[dbase + stage], decided[dbase + stage + 1]));
+          if (own >= 0) begin
+            ext[stage] = (own != 0) ? -EXT_MAX : EXT_MAX;
+            hard[stage] = own[0];
+            flag[stage] = 1'b1;
+            decided_bits++;
+          end else if (flagged) begin
+            ext[stage] = apr[stage];
+            hard[stage] = hard_read;
+            flag[stage] = 1'b1;
+            flagged_kept++;
+          end
+          changed[stage] = first_job ? 1'b1 : (hard[stage] != hard_read);
           for (int s = 0; s < 8; s++) begin
             next_vec[s] = (maxs_mod(vec[next_state[s][0]] + gamma(stage, s, 0),
                                     vec[next_state[s][1]] + gamma(stage, s, 1)) - norm[stage]) & 1023;
@@ -208,6 +359,15 @@ class stn_siso_model;
       end
     end
 
+    // STATISTICS
+    for (int t = 0; t < 4; t++) begin
+      metric_stages[t] = w;
+      if (!decide) continue;
+      for (int stage = t * w; stage < (t + 1) * w; stage++) if (decided[dbase + stage] >= 0) metric_stages[t]--;
+      for (int i = 0; i < words; i++) if (word_gained[t * words + i]) dstate_writes[t]++;
+    end
+    if (decide) for (int stage = 0; stage < k; stage++) if (decided[dbase + stage] >= 0) decided_total++;
+
     // KEEP BOUNDARIES
     for (int i = 8; i < 4 * 8; i++) alpha_store[dec * 4 * 8 + i] = new_alpha[i];
     for (int i = 0; i < 4 * nw * 8; i++) beta_store[dec * 4 * nw * 8 + i] = new_beta[i];
@@ -215,13 +375,16 @@ class stn_siso_model;
 
   // Extrinsic, hard decision and changed flag of one stage from alpha_k and beta_{k+1}
   protected function void extrinsic(int stage, input int beta_next[8], bit first_job, bit hard_prev,
-      output int ext, output bit hard, output bit changed);
+      int fixed_state, bit [7:0] possible_set, output int ext, output bit hard, output bit changed);
     int lambda[2][8];
     int alpha_s;
     int best[2];
     int le;
     for (int s = 0; s < 8; s++) begin
       alpha_s = signed10(alpha_all[stage * 8 + s]);
+      // forward metrics as the backward unit sees them under early state decision
+      if (fixed_state >= 0) alpha_s = (s == fixed_state) ? 0 : MET_FLOOR;
+      else if (!possible_set[s] && alpha_s > MET_FLOOR) alpha_s = MET_FLOOR;
       for (int u = 0; u < 2; u++) begin
         lambda[u][s] = alpha_s
                      + ((parity[s][u] == 0) ? l_par[stage] : 0)

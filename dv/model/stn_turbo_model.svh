@@ -1,8 +1,43 @@
+// RECORD OF ONE HALF-ITERATION
+class stn_half_record;
+  int h;
+  int dec;  // 0 for decoder 1
+  bit esd_active;  // decisions were made
+  bit first_decide;  // first half-iteration with decisions of this decoder
+  int decided_new;  // stages accepted in this half-iteration
+  int decided_total;  // stages of the decoder decided after it
+  int metric_stages[4];  // stages whose alpha was written and read, per engine
+  int dstate_reads[4];  // decided-state words read, per engine
+  int dstate_writes[4];  // decided-state words written, per engine
+  int decided_bits;  // words written with the decoder's own decided bit
+  int flagged_kept;  // flagged words read and passed on
+  int flagged_words;  // flagged words in the extrinsic memory after it
+  int changed_count;  // changed flags set
+  bit crc_pass;
+
+  function string describe();
+    return $sformatf("h %0d dec %0d esd %0d new %0d total %0d metric %0d/%0d/%0d/%0d dstate rd %0d wr %0d bits %0d kept %0d flagged %0d changed %0d",
+                     h, dec + 1, esd_active, decided_new, decided_total, metric_stages[0], metric_stages[1],
+                     metric_stages[2], metric_stages[3], dstate_reads[0], dstate_writes[0], decided_bits,
+                     flagged_kept, flagged_words, changed_count);
+  endfunction
+endclass
+
+// RECORD OF A DECODE, one entry per half-iteration run
+class stn_decode_trace;
+  stn_half_record half[$];
+  bit             x_flag[];  // decided flags of the extrinsic memory at the end
+  bit             sign_holds;  // the sign-stability rule holds after the last half-iteration
+  int             decided[2][];  // decided states of both decoders at the end, stage order
+endclass
+
 // TURBO DECODER LOOP
 class stn_turbo_model;
-  // Half-iterations until a stop rule holds, decisions of the last one in natural order
+  // Half-iterations until a stop rule holds, decisions of the last one in natural order.
+  // A trace, when given, receives one record per half-iteration.
   static function void decode(desc_t d, input int d0[], input int d1[], input int d2[],
-      output bit hard[], output stop_reason_e stop, output crc_result_e crc, output int half_iters);
+      output bit hard[], output stop_reason_e stop, output crc_result_e crc, output int half_iters,
+      input stn_decode_trace trace = null);
     stn_siso_model siso;
     bit            max_log;
     int            k;
@@ -11,10 +46,13 @@ class stn_turbo_model;
     int            interleaver[];
     int            x_ext[];  // extrinsic memory X, natural order
     bit            x_hard[];
+    bit            x_flag[];
     int            sys[];
     int            par[];
     int            apr[];
     bit            hard_prev[];
+    bit            flag_prev[];
+    bit            flag[];
     int            tail[2][6];
     int            ext[];
     bit            decision[];
@@ -25,6 +63,11 @@ class stn_turbo_model;
     int            stable;
     bit            pass;
     int            h;
+    int            dec;
+    bit            esd;
+    int            threshold;
+    int            first_with_decisions;
+    stn_half_record record;
 
     k = int'(d.k);
     f = int'(d.f);
@@ -39,6 +82,8 @@ class stn_turbo_model;
     for (int j = 0; j < k; j++) interleaver[j] = stn_qpp_table::pi(k, int'(d.f1), int'(d.f2), j);
     x_ext = new[k];
     x_hard = new[k];
+    x_flag = new[k];
+    flag_prev = new[k];
     sys = new[k];
     par = new[k];
     apr = new[k];
@@ -52,6 +97,11 @@ class stn_turbo_model;
       tail[i][5] = d2[k + 2 * i + 1];
     end
 
+    // decisions from half-iteration 2S - 1
+    esd = d.esd_en && d.esd_start != 0;
+    threshold = int'(d.esd_threshold);
+    first_with_decisions = 2 * int'(d.esd_start) - 1;
+
     stop = STOP_NONE;
     stable = 0;
     odd_unchanged = 1'b0;
@@ -59,24 +109,28 @@ class stn_turbo_model;
     h = 0;
     while (stop == STOP_NONE) begin
       h++;
+      dec = (h % 2 == 1) ? 0 : 1;
 
       // decoder inputs in stage order
       for (int j = 0; j < k; j++) begin
-        position = (h % 2 == 1) ? j : interleaver[j];
+        position = (dec == 0) ? j : interleaver[j];
         sys[j] = d0[position];
-        par[j] = (h % 2 == 1) ? d1[j] : d2[j];
+        par[j] = (dec == 0) ? d1[j] : d2[j];
         apr[j] = x_ext[position];
         hard_prev[j] = x_hard[position];
+        flag_prev[j] = x_flag[position];
       end
-      siso.half_iteration((h % 2 == 1) ? 0 : 1, h == 1, h <= 2, sys, par, apr, hard_prev,
-                          tail[(h % 2 == 1) ? 0 : 1], ext, decision, changed);
+      siso.half_iteration_esd(dec, h == 1, h <= 2, esd && h >= first_with_decisions,
+                              esd && (h == first_with_decisions || h == first_with_decisions + 1), threshold,
+                              sys, par, apr, hard_prev, flag_prev, tail[dec], ext, decision, changed, flag);
 
       // write back in place
       unchanged = 1'b1;
       for (int j = 0; j < k; j++) begin
-        position = (h % 2 == 1) ? j : interleaver[j];
+        position = (dec == 0) ? j : interleaver[j];
         x_ext[position] = ext[j];
         x_hard[position] = decision[j];
+        x_flag[position] = flag[j];
         if (changed[j]) unchanged = 1'b0;
       end
 
@@ -90,6 +144,38 @@ class stn_turbo_model;
       if (d.crc_stop && d.crc_len != 0 && pass) stop = STOP_CRC;
       else if (h % 2 == 0 && d.sign_count != 0 && stable >= int'(d.sign_count)) stop = STOP_SIGN;
       else if (h >= 2 * limit) stop = STOP_LIMIT;
+
+      if (trace != null) begin
+        record = new();
+        record.h = h;
+        record.dec = dec;
+        record.esd_active = siso.esd_active;
+        record.first_decide = esd && (h == first_with_decisions || h == first_with_decisions + 1);
+        record.decided_new = siso.decided_new;
+        record.decided_total = siso.decided_total;
+        record.metric_stages = siso.metric_stages;
+        record.dstate_reads = siso.dstate_reads;
+        record.dstate_writes = siso.dstate_writes;
+        record.decided_bits = siso.decided_bits;
+        record.flagged_kept = siso.flagged_kept;
+        record.flagged_words = 0;
+        record.changed_count = 0;
+        for (int j = 0; j < k; j++) begin
+          if (x_flag[j]) record.flagged_words++;
+          if (changed[j]) record.changed_count++;
+        end
+        record.crc_pass = pass;
+        trace.half.push_back(record);
+      end
+    end
+
+    if (trace != null) begin
+      trace.x_flag = x_flag;
+      trace.sign_holds = (h % 2 == 0 && d.sign_count != 0 && stable >= int'(d.sign_count));
+      for (int i = 0; i < 2; i++) begin
+        trace.decided[i] = new[k];
+        for (int j = 0; j < k; j++) trace.decided[i][j] = siso.decided_state(i, j);
+      end
     end
 
     hard = x_hard;

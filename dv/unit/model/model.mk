@@ -8,7 +8,7 @@ TESTS += test-model
 
 $(MODEL_TEST_DIR)/Vtb_stn_model: $(MODEL_TEST_DEPS)
 	@mkdir -p $(MODEL_TEST_DIR)
-	$(VERILATOR) $(VFLAGS_COMMON) --binary -j 0 -CFLAGS -O2 -Idv/model \
+	$(VERILATOR) $(VFLAGS_COMMON) --binary -j 2 -CFLAGS -O2 -Idv/model \
 	  --top-module tb_stn_model -Mdir $(MODEL_TEST_DIR) $(MODEL_TEST_SRCS)
 
 test-model: $(MODEL_TEST_DIR)/Vtb_stn_model

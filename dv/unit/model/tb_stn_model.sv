@@ -200,8 +200,10 @@ module tb_stn_model;
     expect_status(base, STATUS_OK, "valid job");
 
     d = base; d.job_type = JOB_ENCODE;              expect_status(d, STATUS_PARAM, "encode job");
-    d = base; d.harq = 1'b1;                        expect_status(d, STATUS_PARAM, "HARQ");
-    d = base; d.esd_en = 1'b1;                      expect_status(d, STATUS_PARAM, "ESD");
+    d = base; d.harq = 1'b1;                        expect_status(d, STATUS_OK, "HARQ");
+    d.sb_in_addr = d.sb_in_addr + 4;                expect_status(d, STATUS_PARAM, "soft-buffer input address used");
+    d = base; d.esd_en = 1'b1;                      expect_status(d, STATUS_PARAM, "ESD from iteration 0");
+    d = base; d.esd_en = 1'b1; d.esd_start = 5;     expect_status(d, STATUS_OK, "ESD starting beyond the limit");
     d = base; d.k = 44;                             expect_status(d, STATUS_PARAM, "K 44");
     d = base; d.k = 6208;                           expect_status(d, STATUS_PARAM, "K 6208");
     d = base; d.f = 40;                             expect_status(d, STATUS_PARAM, "F = K");
@@ -220,6 +222,8 @@ module tb_stn_model;
     d = base; d.ncb = CB_W'(kpi); d.e = 1;          expect_status(d, STATUS_OK, "Ncb = KPI");
     d = base; d.e = 0;                              expect_status(d, STATUS_PARAM, "E 0");
     d = base; d.e = d.e + 1;                        expect_status(d, STATUS_PARAM, "E above the bound");
+    d.sb_write = 1'b1;                              expect_status(d, STATUS_OK, "E above the bound with SB_WRITE");
+    d.e = 32767;                                    expect_status(d, STATUS_OK, "E 32767 with SB_WRITE");
     d = base; d.f = 8;                              expect_status(d, STATUS_PARAM, "filler lowers the bound");
     d = base; d.f = 8; d.e = d.e - 16;              expect_status(d, STATUS_OK, "filler with E at the bound");
     d = base; d.llr_addr = d.llr_addr + 4;          expect_status(d, STATUS_PARAM, "LLR address");
@@ -870,6 +874,899 @@ module tb_stn_model;
     close_test("output_format");
   endfunction
 
+  // ESD-OFF DIGEST
+  // Blocks from a seeded generator, so the digest does not depend on the
+  // order of the tests
+  function automatic void seeded_job(desc_t d, real es_n0_db, int unsigned seed, output bit c[], output byte llr[],
+      input int block_seed = -1);
+    stn_rng rng;
+    int     d0[];
+    int     d1[];
+    int     d2[];
+    bit     e_bits[];
+    rng = new(longint'((block_seed < 0) ? seed : block_seed) + 64'd977);
+    c = new[int'(d.k)];
+    for (int n = int'(d.f); n < int'(d.k); n++) c[n] = rng.next32() >> 31;
+    stn_channel::encode(int'(d.k), int'(d.f), int'(d.f1), int'(d.f2), c, d0, d1, d2);
+    stn_channel::rate_match(int'(d.k), int'(d.f), int'(d.e), int'(d.ncb), int'(d.rv), std_perm, d0, d1, d2, e_bits);
+    stn_channel::channel(e_bits, es_n0_db, seed, llr);
+  endfunction
+
+  function automatic int unsigned fold(int unsigned hash, int value);
+    return (hash ^ value) * 32'd16777619;
+  endfunction
+
+  // Results of eight jobs folded into one number, ESD optionally enabled
+  // with a start iteration beyond the limit
+  function automatic int unsigned off_digest(bit esd_late);
+    desc_t         d;
+    stn_job_result r;
+    bit            c[];
+    byte           llr[];
+    int unsigned   hash;
+    int            sizes[4] = '{40, 1056, 2048, 512};
+    real           points[4] = '{-1.0, -4.0, -3.6, 0.0};
+    hash = 32'd2166136261;
+    foreach (sizes[i]) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        if (i < 3) begin
+          d = make_desc(sizes[i], 0, stn_rm_model::max_e(sizes[i], 0, stn_rm_model::kw(sizes[i])),
+                        stn_rm_model::kw(sizes[i]), 0, mode == 1, mode ? 11 : 7, 4, mode == 1, mode, 24, CRC24A);
+        end else begin
+          d = make_desc(sizes[i], 16, 2 * sizes[i], stn_rm_model::kw(sizes[i]) - 40, 2, mode == 1, 13, 3, 1'b0, 0, 16, 'h1021);
+          d.sb_write = 1'b1;
+        end
+        if (esd_late) begin
+          d.esd_en = 1'b1;
+          d.esd_start = ITER_W'(int'(d.iter_limit) + 1);
+          d.esd_threshold = 8'd3;
+        end
+        seeded_job(d, points[i], 31 * i + mode + 5, c, llr);
+        r = stn_job_model::run(d, std_perm, llr);
+        hash = fold(hash, int'(r.status));
+        hash = fold(hash, int'(r.stop));
+        hash = fold(hash, int'(r.crc));
+        hash = fold(hash, r.half_iters);
+        foreach (r.decoded[n]) hash = fold(hash, int'(r.decoded[n]));
+        foreach (r.sb_out[n]) hash = fold(hash, int'(r.sb_out[n]));
+      end
+    end
+    return hash;
+  endfunction
+
+  // EARLY STATE DECISION
+  function automatic int trellis_next(int s, int u);
+    return 4 * (u ^ ((s >> 1) & 1) ^ (s & 1)) + (s >> 1);
+  endfunction
+
+  // Look-ups, candidate test, decided bits and word format against the trellis
+  function automatic void test_esd_pieces();
+    bit [7:0] reach[3];
+    bit [7:0] from[3];
+    int       alpha[8];
+    int       v[8];
+    int       states[4];
+    int       back[4];
+    for (int s = 0; s < 8; s++) begin
+      reach = '{default: '0};
+      from = '{default: '0};
+      for (int u1 = 0; u1 < 2; u1++) begin
+        reach[1][trellis_next(s, u1)] = 1'b1;
+        for (int u2 = 0; u2 < 2; u2++) reach[2][trellis_next(trellis_next(s, u1), u2)] = 1'b1;
+      end
+      for (int p = 0; p < 8; p++) begin
+        for (int u1 = 0; u1 < 2; u1++) begin
+          if (trellis_next(p, u1) == s) from[1][p] = 1'b1;
+          for (int u2 = 0; u2 < 2; u2++) if (trellis_next(trellis_next(p, u1), u2) == s) from[2][p] = 1'b1;
+        end
+      end
+      for (int steps = 1; steps <= 2; steps++) begin
+        expect_true(stn_esd_model::forward_set(s, steps) == reach[steps], $sformatf("F_%0d(%0d)", steps, s));
+        expect_true(stn_esd_model::backward_set(s, steps) == from[steps], $sformatf("B_%0d(%0d)", steps, s));
+      end
+      for (int u = 0; u < 2; u++)
+        expect_true(stn_esd_model::decided_bit(s, trellis_next(s, u)) == u[0], $sformatf("decided bit from %0d input %0d", s, u));
+    end
+    expect_true(stn_esd_model::forward_set(0, 1) == 8'h11 && stn_esd_model::forward_set(5, 2) == 8'hAA, "F by hand");
+    expect_true(stn_esd_model::backward_set(3, 1) == 8'hC0 && stn_esd_model::backward_set(1, 2) == 8'hF0, "B by hand");
+
+    // P_k: no term, each term alone, and a pair that leaves one state
+    expect_true(stn_esd_model::possible(-1, -1, -1, -1) == 8'hFF, "P with no decided neighbour");
+    expect_true(stn_esd_model::possible(-1, 6, -1, -1) == 8'h88, "P from k - 1 = 6");
+    expect_true(stn_esd_model::possible(2, -1, -1, -1) == 8'h55, "P from k - 2 = 2");
+    expect_true(stn_esd_model::possible(-1, -1, 5, -1) == 8'h0C, "P from k + 1 = 5");
+    expect_true(stn_esd_model::possible(-1, -1, -1, 7) == 8'hF0, "P from k + 2 = 7");
+    expect_true(stn_esd_model::possible(-1, 6, 5, -1) == 8'h08, "P from k - 1 = 6 and k + 1 = 5");
+    expect_true(stn_esd_model::possible(-1, 6, 0, -1) == 8'h00, "P of contradicting neighbours");
+
+    // candidate: one zero, every other state strictly below -T
+    alpha = '{-41 & 1023, -200 & 1023, 0, -41 & 1023, -300 & 1023, -128 & 1023, -60 & 1023, -41 & 1023};
+    expect_true(stn_esd_model::candidate(alpha, 40) == 2, "candidate at T 40");
+    expect_true(stn_esd_model::candidate(alpha, 41) == -1, "-41 is not below -41");
+    expect_true(stn_esd_model::candidate(alpha, 0) == 2, "T 0");
+    alpha[5] = 0;
+    expect_true(stn_esd_model::candidate(alpha, 10) == -1, "two zeros");
+    alpha = '{-256 & 1023, -255 & 1023, -511 & 1023, -400 & 1023, 0, -300 & 1023, -256 & 1023, -260 & 1023};
+    expect_true(stn_esd_model::candidate(alpha, 255) == -1 && stn_esd_model::candidate(alpha, 254) == 4, "T 255");
+
+    // stored vector: decided, masked and unmasked states
+    alpha = '{0, -20 & 1023, -130 & 1023, -5 & 1023, -128 & 1023, -3 & 1023, -500 & 1023, -1 & 1023};
+    stn_esd_model::stored_vector(alpha, 3, 8'h01, v);
+    expect_true(v == '{-128 & 1023, -128 & 1023, -128 & 1023, 0, -128 & 1023, -128 & 1023, -128 & 1023, -128 & 1023},
+                "implied vector of a decided stage");
+    stn_esd_model::stored_vector(alpha, -1, 8'h0F, v);
+    expect_true(v == '{0, -20 & 1023, -130 & 1023, -5 & 1023, -128 & 1023, -128 & 1023, -500 & 1023, -128 & 1023},
+                $sformatf("masked vector %p", v));
+    stn_esd_model::stored_vector(alpha, -1, 8'hFF, v);
+    expect_true(v == alpha, "all states possible");
+
+    // word format, stage j in bits 4(j mod 4) + 3 down to 4(j mod 4)
+    states = '{5, -1, 0, 7};
+    expect_true(stn_esd_model::pack_word(states) == 16'hF80D, $sformatf("word %h", stn_esd_model::pack_word(states)));
+    stn_esd_model::unpack_word(16'hF80D, back);
+    expect_true(back == states, "unpacked word");
+    stn_esd_model::unpack_word(16'h0705, back);
+    expect_true(back == '{-1, -1, -1, -1}, "flags clear, states ignored");
+    close_test("esd_pieces");
+  endfunction
+
+  function automatic void test_esd_off_identical();
+    // digest of the same eight jobs from the model before early state decision
+    expect_true(off_digest(1'b0) == 32'h9DA6B8A5, $sformatf("ESD off digest 0x%08h", off_digest(1'b0)));
+    expect_true(off_digest(1'b1) == 32'h9DA6B8A5, "ESD starting beyond the limit");
+    close_test("esd_off_identical");
+  endfunction
+
+  // Decode loop around one SISO model with early state decision, checking the
+  // decision rules pass by pass. Returns the decisions of the last half-iteration.
+  function automatic void esd_loop(desc_t d, input byte llr[], input bit c[], int half_iters,
+      output bit x_hard[], output int bits_right, output int bits_wrong);
+    stn_siso_model siso;
+    byte           none[];
+    byte           sb[];
+    int            k;
+    int            w;
+    int            d0[];
+    int            d1[];
+    int            d2[];
+    int            interleaver[];
+    int            x_ext[];
+    bit            x_flag[];
+    int            sys[];
+    int            par[];
+    int            apr[];
+    bit            hard_prev[];
+    bit            flag_prev[];
+    int            tail[2][6];
+    int            ext[];
+    bit            hard[];
+    bit            changed[];
+    bit            flag[];
+    int            earlier[2][];
+    int            now;
+    int            position;
+    int            dec;
+    int            start;
+    int            decided;
+    int            segment_decided;
+    int            gained;
+    bit            max_log;
+    int            own;
+    bit            word_gain;
+    k = int'(d.k);
+    w = k / 4;
+    start = int'(d.esd_start);
+    stn_rm_model::recover(k, int'(d.f), int'(d.e), int'(d.ncb), int'(d.rv), std_perm, llr, none, d0, d1, d2, sb);
+    interleaver = new[k];
+    for (int j = 0; j < k; j++) interleaver[j] = stn_qpp_table::pi(k, int'(d.f1), int'(d.f2), j);
+    // the mode goes through a variable, see the tool note of the model
+    max_log = (d.mode == MODE_MAX_LOG);
+    siso = new(k, max_log, int'(d.ext_scale));
+    x_ext = new[k];
+    x_hard = new[k];
+    x_flag = new[k];
+    sys = new[k];
+    par = new[k];
+    apr = new[k];
+    hard_prev = new[k];
+    flag_prev = new[k];
+    earlier[0] = new[k];
+    earlier[1] = new[k];
+    foreach (earlier[i, j]) earlier[i][j] = -1;
+    tail[0] = '{d0[k], d1[k], d2[k], d0[k + 1], d1[k + 1], d2[k + 1]};
+    tail[1] = '{d0[k + 2], d1[k + 2], d2[k + 2], d0[k + 3], d1[k + 3], d2[k + 3]};
+    bits_right = 0;
+    bits_wrong = 0;
+    for (int h = 1; h <= half_iters; h++) begin
+      dec = 1 - h % 2;
+      for (int j = 0; j < k; j++) begin
+        position = (dec == 0) ? j : interleaver[j];
+        sys[j] = d0[position];
+        par[j] = (dec == 0) ? d1[j] : d2[j];
+        apr[j] = x_ext[position];
+        hard_prev[j] = x_hard[position];
+        flag_prev[j] = x_flag[position];
+      end
+      siso.half_iteration_esd(dec, h == 1, h <= 2, h >= 2 * start - 1, h == 2 * start - 1 || h == 2 * start,
+                              int'(d.esd_threshold), sys, par, apr, hard_prev, flag_prev, tail[dec],
+                              ext, hard, changed, flag);
+      decided = 0;
+      for (int t = 0; t < 4; t++) begin
+        gained = 0;
+        segment_decided = 0;
+        for (int i = 0; i < (w + 3) / 4; i++) begin
+          word_gain = 1'b0;
+          for (int j = 4 * i; j < 4 * i + 4 && j < w; j++) begin
+            now = siso.decided_state(dec, t * w + j);
+            if (now >= 0 && earlier[dec][t * w + j] < 0) word_gain = 1'b1;
+          end
+          if (word_gain) gained++;
+        end
+        for (int j = 0; j < w; j++) begin
+          position = t * w + j;
+          now = siso.decided_state(dec, position);
+          if (now >= 0) begin
+            decided++;
+            segment_decided++;
+          end
+          expect_true(h >= 2 * start - 1 || now < 0, $sformatf("h %0d decision before the start", h));
+          expect_true(j >= 2 || now < 0, $sformatf("h %0d decoder %0d stage %0d decided at local index %0d", h, dec + 1, position, j));
+          expect_true(earlier[dec][position] < 0 || earlier[dec][position] == now,
+                      $sformatf("h %0d stage %0d decision changed", h, position));
+          if (now >= 0 && j + 1 < w && siso.decided_state(dec, position + 1) >= 0)
+            expect_true(stn_esd_model::connected(now, siso.decided_state(dec, position + 1)),
+                        $sformatf("h %0d decoder %0d stages %0d and %0d not joined", h, dec + 1, position, position + 1));
+          if (now >= 0 && j + 2 < w && siso.decided_state(dec, position + 2) >= 0)
+            expect_true(stn_esd_model::forward_set(now, 2)[siso.decided_state(dec, position + 2)],
+                        $sformatf("h %0d decoder %0d stages %0d and %0d not joined", h, dec + 1, position, position + 2));
+
+          // output word by precedence
+          own = (now >= 0 && j + 1 < w && siso.decided_state(dec, position + 1) >= 0)
+                ? int'(stn_esd_model::decided_bit(now, siso.decided_state(dec, position + 1))) : -1;
+          if (own >= 0) begin
+            expect_true(flag[position] && hard[position] == own[0] && ext[position] == (own ? -127 : 127),
+                        $sformatf("h %0d stage %0d own decided bit", h, position));
+            if (own[0] == c[(dec == 0) ? position : interleaver[position]]) bits_right++;
+            else bits_wrong++;
+          end else if (h > 1 && flag_prev[position]) begin
+            expect_true(flag[position] && hard[position] == hard_prev[position] && ext[position] == apr[position]
+                        && !changed[position], $sformatf("h %0d stage %0d flagged word passed on", h, position));
+          end else begin
+            expect_true(!flag[position], $sformatf("h %0d stage %0d flagged without a decision", h, position));
+          end
+          expect_true(changed[position] == (h == 1 || hard[position] != hard_prev[position]),
+                      $sformatf("h %0d stage %0d changed flag", h, position));
+        end
+        expect_true(siso.metric_stages[t] == w - segment_decided,
+                    $sformatf("h %0d engine %0d metric stages %0d, decided %0d", h, t, siso.metric_stages[t], segment_decided));
+        expect_true(siso.dstate_writes[t] == ((h < 2 * start - 1) ? 0 : (h <= 2 * start) ? (w + 3) / 4 : gained),
+                    $sformatf("h %0d engine %0d decided-state writes %0d, expected %0d", h, t, siso.dstate_writes[t], gained));
+        expect_true(siso.dstate_reads[t] == ((h < 2 * start + 1) ? 0 : (w + 3) / 4),
+                    $sformatf("h %0d engine %0d decided-state reads %0d", h, t, siso.dstate_reads[t]));
+      end
+      expect_true(siso.metric_stages.sum() == k - decided,
+                  $sformatf("h %0d metric stages %0d, decided %0d", h, siso.metric_stages.sum(), decided));
+      expect_true(siso.decided_total == decided, "decided total");
+      for (int j = 0; j < k; j++) earlier[dec][j] = siso.decided_state(dec, j);
+
+      for (int j = 0; j < k; j++) begin
+        position = (dec == 0) ? j : interleaver[j];
+        x_ext[position] = ext[j];
+        x_hard[position] = hard[j];
+        x_flag[position] = flag[j];
+      end
+    end
+  endfunction
+
+  // Strong channel, decisions from iteration 1: many decided stages, every
+  // rule checked pass by pass, and the whole job agrees with the loop
+  function automatic void test_esd_strong();
+    desc_t         d;
+    stn_job_result r;
+    bit            c[];
+    byte           llr[];
+    bit            x_hard[];
+    byte           packed_bits[];
+    int            right;
+    int            wrong;
+    int            sizes[3] = '{40, 1056, 6144};
+    foreach (sizes[i]) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        d = full_rate_desc(sizes[i], mode == 1, 3, 1'b0, 0);
+        d.esd_en = 1'b1;
+        d.esd_start = 1;
+        d.esd_threshold = 8'd48;
+        seeded_job(d, (sizes[i] == 40) ? 2.0 : -1.5, 700 + 10 * i + mode, c, llr);
+        esd_loop(d, llr, c, 6, x_hard, right, wrong);
+        r = stn_job_model::run(d, std_perm, llr);
+        stn_turbo_model::pack(sizes[i], 0, x_hard, packed_bits);
+        expect_true(r.half_iters == 6 && same_bytes(r.decoded, packed_bits), $sformatf("K %0d mode %0d job against the loop: %s", sizes[i], mode, r.describe()));
+        expect_true(r.trace.half[5].decided_total > sizes[i] / 2,
+                    $sformatf("K %0d mode %0d: %0d stages decided", sizes[i], mode, r.trace.half[5].decided_total));
+        expect_true(right > 0 && wrong == 0, $sformatf("K %0d mode %0d decided bits %0d right %0d wrong", sizes[i], mode, right, wrong));
+        stn_turbo_model::pack(sizes[i], 0, c, packed_bits);
+        expect_true(same_bytes(r.decoded, packed_bits), $sformatf("K %0d mode %0d decoded", sizes[i], mode));
+      end
+    end
+
+    // Low thresholds in max-log accept candidates that only the check against
+    // this pass's decisions of k - 1 and k - 2 can refuse
+    for (int low = 0; low < 4; low++) begin
+      d = full_rate_desc(1056, 1'b1, 2, 1'b0, 0);
+      d.esd_en = 1'b1;
+      d.esd_start = 1;
+      d.esd_threshold = (low < 2) ? 8'd0 : 8'd10;
+      seeded_job(d, (low % 2 == 0) ? -2.0 : 1.0, 600 + low, c, llr);
+      esd_loop(d, llr, c, 4, x_hard, right, wrong);
+      expect_true(right + wrong > 1056 / 2, $sformatf("threshold %0d decides", d.esd_threshold));
+    end
+
+    // S = 2: nothing is read or written before half-iteration 3
+    d = full_rate_desc(1056, 1'b0, 4, 1'b0, 0);
+    d.esd_en = 1'b1;
+    d.esd_start = 2;
+    d.esd_threshold = 8'd24;
+    seeded_job(d, -2.5, 808, c, llr);
+    esd_loop(d, llr, c, 8, x_hard, right, wrong);
+    expect_true(right > 0, "S 2 decides");
+    close_test("esd_strong");
+  endfunction
+
+  // A decoder that derives its own bit overrides a flagged word it read, and
+  // passes on a flagged word where it has none
+  function automatic void test_esd_precedence();
+    stn_siso_model siso;
+    bit            c[];
+    int            d0[];
+    int            d1[];
+    int            d2[];
+    int            sys[];
+    int            par[];
+    int            apr[];
+    bit            hard_prev[];
+    bit            flag_prev[];
+    int            tail[6];
+    int            ext[];
+    bit            hard[];
+    bit            changed[];
+    bit            flag[];
+    int            k;
+    int            w;
+    int            own;
+    int            overridden;
+    int            kept;
+    int            state;
+    int            state_next;
+    k = 1056;
+    w = k / 4;
+    stn_channel::make_block(k, 0, 0, 0, c);
+    stn_channel::encode(k, 0, stn_qpp_table::f1_for(k), stn_qpp_table::f2_for(k), c, d0, d1, d2);
+    sys = new[k];
+    par = new[k];
+    apr = new[k];
+    hard_prev = new[k];
+    flag_prev = new[k];
+    for (int j = 0; j < k; j++) begin
+      sys[j] = (d0[j] != 0) ? -20 : 20;
+      par[j] = (d1[j] != 0) ? -20 : 20;
+      // every fifth word flagged with the wrong bit
+      flag_prev[j] = (j % 5 == 0);
+      hard_prev[j] = flag_prev[j] ? !c[j] : c[j];
+      apr[j] = flag_prev[j] ? (hard_prev[j] ? -127 : 127) : 0;
+    end
+    tail = '{(d0[k] != 0) ? -20 : 20, (d1[k] != 0) ? -20 : 20, (d2[k] != 0) ? -20 : 20,
+             (d0[k + 1] != 0) ? -20 : 20, (d1[k + 1] != 0) ? -20 : 20, (d2[k + 1] != 0) ? -20 : 20};
+    // decisions of an earlier pass persist against the flagged words of the other decoder
+    siso = new(k, 1'b0, 16);
+    siso.half_iteration_esd(0, 1'b1, 1'b1, 1'b1, 1'b1, 30, sys, par, apr, hard_prev, flag_prev, tail,
+                            ext, hard, changed, flag);
+    expect_true(siso.decided_total > k / 2, $sformatf("%0d stages decided in the first pass", siso.decided_total));
+    siso.half_iteration_esd(0, 1'b0, 1'b0, 1'b1, 1'b0, 30, sys, par, apr, hard_prev, flag_prev, tail,
+                            ext, hard, changed, flag);
+    overridden = 0;
+    kept = 0;
+    for (int j = 0; j < k; j++) begin
+      state = siso.decided_state(0, j);
+      state_next = (j % w != w - 1) ? siso.decided_state(0, j + 1) : -1;
+      own = (state >= 0 && state_next >= 0) ? int'(stn_esd_model::decided_bit(state, state_next)) : -1;
+      if (own >= 0) begin
+        expect_true(flag[j] && hard[j] == own[0] && ext[j] == (own ? -127 : 127) && changed[j] == (own[0] != hard_prev[j]),
+                    $sformatf("stage %0d own bit", j));
+        if (flag_prev[j] && own[0] != hard_prev[j]) overridden++;
+      end else if (flag_prev[j]) begin
+        expect_true(flag[j] && hard[j] == hard_prev[j] && ext[j] == apr[j] && !changed[j], $sformatf("stage %0d passed on", j));
+        kept++;
+      end else begin
+        expect_true(!flag[j] && changed[j] == (hard[j] != hard_prev[j]), $sformatf("stage %0d computed word", j));
+      end
+    end
+    expect_true(overridden > 20 && kept > 0, $sformatf("%0d flagged words overridden, %0d passed on", overridden, kept));
+    expect_true(siso.decided_bits > 0 && siso.flagged_kept == kept, "statistics of the precedence");
+    close_test("esd_precedence");
+  endfunction
+
+  // Decoders that disagree: parity 2 belongs to another block, so each decoder
+  // writes its own bits and the job never becomes sign-stable
+  function automatic void test_esd_disagree();
+    desc_t           d;
+    stn_decode_trace trace;
+    bit              a[];
+    bit              b[];
+    int              a0[];
+    int              a1[];
+    int              a2[];
+    int              b0[];
+    int              b1[];
+    int              b2[];
+    int              d0[];
+    int              d1[];
+    int              d2[];
+    bit              hard[];
+    stop_reason_e    stop;
+    crc_result_e     crc;
+    int              half_iters;
+    int              k;
+    int              position;
+    int              disagree;
+    int              bit1;
+    int              bit2;
+    int              late_changes;
+    k = 1056;
+    d = full_rate_desc(k, 1'b0, 6, 1'b0, 1);
+    d.crc_len = 0;
+    d.esd_en = 1'b1;
+    d.esd_start = 1;
+    d.esd_threshold = 8'd20;
+    stn_channel::make_block(k, 0, 0, 0, a);
+    stn_channel::make_block(k, 0, 0, 0, b);
+    stn_channel::encode(k, 0, int'(d.f1), int'(d.f2), a, a0, a1, a2);
+    stn_channel::encode(k, 0, int'(d.f1), int'(d.f2), b, b0, b1, b2);
+    d0 = new[k + 4];
+    d1 = new[k + 4];
+    d2 = new[k + 4];
+    // no systematic values, the first decoder's tail from block a, the second's from b
+    for (int n = 0; n < k + 4; n++) begin
+      d0[n] = (n < k) ? 0 : (n < k + 2) ? (a0[n] ? -31 : 31) : (b0[n] ? -31 : 31);
+      d1[n] = (n < k + 2) ? (a1[n] ? -31 : 31) : (b1[n] ? -31 : 31);
+      d2[n] = (n < k || n >= k + 2) ? (b2[n] ? -31 : 31) : (a2[n] ? -31 : 31);
+    end
+    trace = new();
+    stn_turbo_model::decode(d, d0, d1, d2, hard, stop, crc, half_iters, trace);
+    disagree = 0;
+    for (int j = 0; j < k - 1; j++) begin
+      // decoder 1 bit j against decoder 2 at the stage that reads position j
+      if (j % (k / 4) == k / 4 - 1 || trace.decided[0][j] < 0 || trace.decided[0][j + 1] < 0) continue;
+      bit1 = stn_esd_model::decided_bit(trace.decided[0][j], trace.decided[0][j + 1]);
+      for (int i = 0; i < k - 1; i++) begin
+        position = stn_qpp_table::pi(k, int'(d.f1), int'(d.f2), i);
+        if (position != j) continue;
+        if (i % (k / 4) == k / 4 - 1 || trace.decided[1][i] < 0 || trace.decided[1][i + 1] < 0) break;
+        bit2 = stn_esd_model::decided_bit(trace.decided[1][i], trace.decided[1][i + 1]);
+        if (bit1 != bit2) disagree++;
+        break;
+      end
+    end
+    late_changes = trace.half[half_iters - 1].changed_count + trace.half[half_iters - 2].changed_count;
+    expect_true(disagree > 0, $sformatf("%0d decided bits disagree", disagree));
+    expect_true(stop == STOP_LIMIT && half_iters == 12 && late_changes >= 2 * disagree,
+                $sformatf("stop %s after %0d, %0d late changes", stop.name(), half_iters, late_changes));
+    close_test("esd_disagree");
+  endfunction
+
+  // First half-iteration rules: whatever the memory holds, a job's first
+  // half-iteration and each decoder's first with decisions start clean
+  function automatic void test_esd_first();
+    stn_siso_model   used;
+    stn_siso_model   fresh;
+    desc_t           d;
+    stn_job_result   r;
+    stn_job_result   r2;
+    bit              c[];
+    byte             llr[];
+    int              k;
+    int              d0[];
+    int              d1[];
+    int              d2[];
+    int              sys[];
+    int              par[];
+    int              apr[];
+    bit              hard_prev[];
+    bit              flag_prev[];
+    int              tail[6];
+    int              ext[2][];
+    bit              hard[2][];
+    bit              changed[2][];
+    bit              flag[2][];
+    int              found;
+    k = 1056;
+    stn_channel::make_block(k, 0, 0, 0, c);
+    stn_channel::encode(k, 0, stn_qpp_table::f1_for(k), stn_qpp_table::f2_for(k), c, d0, d1, d2);
+    sys = new[k];
+    par = new[k];
+    apr = new[k];
+    hard_prev = new[k];
+    flag_prev = new[k];
+    for (int j = 0; j < k; j++) begin
+      sys[j] = (d0[j] != 0) ? -20 : 20;
+      par[j] = (d1[j] != 0) ? -20 : 20;
+    end
+    tail = '{(d0[k] != 0) ? -20 : 20, (d1[k] != 0) ? -20 : 20, (d2[k] != 0) ? -20 : 20,
+             (d0[k + 1] != 0) ? -20 : 20, (d1[k + 1] != 0) ? -20 : 20, (d2[k + 1] != 0) ? -20 : 20};
+
+    // an engine that decided many states in an earlier job
+    used = new(k, 1'b0, 16);
+    for (int h = 0; h < 3; h++)
+      used.half_iteration_esd(0, h == 0, h == 0, 1'b1, h == 0, 30, sys, par, apr, hard_prev, flag_prev, tail,
+                              ext[0], hard[0], changed[0], flag[0]);
+    expect_true(used.decided_total > k / 2, $sformatf("%0d stages decided before", used.decided_total));
+
+    // the next job starts with stale memory contents
+    for (int j = 0; j < k; j++) begin
+      apr[j] = $urandom_range(254, 0) - 127;
+      hard_prev[j] = $urandom_range(1, 0);
+      flag_prev[j] = 1'b1;
+    end
+    fresh = new(k, 1'b0, 16);
+    used.half_iteration_esd(0, 1'b1, 1'b1, 1'b1, 1'b1, 30, sys, par, apr, hard_prev, flag_prev, tail,
+                            ext[0], hard[0], changed[0], flag[0]);
+    fresh.half_iteration_esd(0, 1'b1, 1'b1, 1'b1, 1'b1, 30, sys, par, apr, hard_prev, flag_prev, tail,
+                             ext[1], hard[1], changed[1], flag[1]);
+    expect_true(ext[0] == ext[1] && hard[0] == hard[1] && changed[0] == changed[1] && flag[0] == flag[1],
+                "first half-iteration independent of the previous job");
+    expect_true(used.decided_total == fresh.decided_total && used.decided_new == used.decided_total, "decisions start clean");
+    for (int t = 0; t < 4; t++)
+      expect_true(used.dstate_reads[t] == 0 && used.dstate_writes[t] == (k / 4 + 3) / 4, "first with decisions writes every word");
+    for (int j = 0; j < k; j++) expect_true(changed[0][j], "changed forced");
+
+    // the same job twice gives the same result
+    d = full_rate_desc(1056, 1'b0, 4, 1'b1, 0);
+    d.esd_en = 1'b1;
+    d.esd_start = 1;
+    d.esd_threshold = 8'd30;
+    seeded_job(d, -3.0, 4711, c, llr);
+    r = stn_job_model::run(d, std_perm, llr);
+    r2 = stn_job_model::run(d, std_perm, llr);
+    expect_true(r.compare(r2) == "", "repeated job");
+
+    // states decided in the first half-iteration, then a CRC failure at the limit
+    found = 0;
+    for (int seed = 0; seed < 40 && found == 0; seed++) begin
+      d = full_rate_desc(1056, 1'b0, 2, 1'b1, 0);
+      d.esd_en = 1'b1;
+      d.esd_start = 1;
+      d.esd_threshold = 8'd20;
+      seeded_job(d, -4.5, 9000 + seed, c, llr);
+      r = stn_job_model::run(d, std_perm, llr);
+      if (r.trace.half[0].decided_new > 0 && r.crc == CRC_FAIL) begin
+        found++;
+        expect_true(r.stop == STOP_LIMIT && r.half_iters == 4 && r.dropped_max == 0 && r.access[ACC_DECIDED_RD] == 2 * 264
+                    && r.access[ACC_DECIDED_WR] >= 2 * 264 && r.decoded.size() == 132,
+                    $sformatf("seed %0d: %s", seed, r.describe()));
+      end
+    end
+    expect_true(found == 1, "a block with first-half-iteration decisions that fails its CRC");
+    close_test("esd_first");
+  endfunction
+
+  // ACCESS COUNTERS
+  function automatic void expect_counts(stn_job_result r, input longint unsigned expected[10], string what);
+    acc_counter_e name;
+    for (int m = 0; m < 10; m++) begin
+      name = acc_counter_e'(m);
+      expect_true(r.access[m] == expected[m], $sformatf("%s %s %0d, expected %0d", what, name.name(), r.access[m], expected[m]));
+    end
+  endfunction
+
+  function automatic void test_counters();
+    desc_t         d;
+    stn_job_result r;
+    byte           sent[];
+    longint unsigned sum_decided;
+    longint unsigned sum_gained;
+
+    // K 40, F 8, L 8, two iterations without stopping: W 10, NW 1, R 4
+    d = make_desc(40, 8, stn_rm_model::max_e(40, 8, 192), 192, 0, 1'b0, 16, 2, 1'b0, 0, 8, 'h07);
+    r = decode_block(d, NOISELESS, 0, sent);
+    expect_true(r.half_iters == 4 && r.stop == STOP_LIMIT, r.describe());
+    expect_counts(r, '{240, 120, 120, 160, 160, 160, 0, 0, 0, 180}, "K 40");
+    expect_true(r.dropped_max == 0, "no drop at the limit");
+
+    // worked example of the interface note, K 6144, H 12
+    d = full_rate_desc(6144, 1'b0, 6, 1'b0, 0);
+    r = decode_block(d, NOISELESS, 0, sent);
+    expect_counts(r, '{110592, 18432, 67584, 73728, 73728, 73728, 0, 0, 4136, 76224}, "K 6144");
+
+    // CRC stop at K 40, L 24 (R 4): the dropped half-iteration H + 1
+    d = full_rate_desc(40, 1'b0, 8, 1'b1, 0);
+    r = decode_block(d, NOISELESS, 0, sent);
+    expect_true(r.stop == STOP_CRC && r.half_iters <= 2, r.describe());
+    if (r.half_iters == 1) begin
+      expect_counts(r, '{40, 120, 0, 40, 40, 40, 0, 0, 0, 48}, "K 40 CRC stop at 1");
+      expect_true(r.dropped_max == 280, $sformatf("K 40 dropped bound %0d", r.dropped_max));
+    end else begin
+      expect_counts(r, '{120, 120, 40, 80, 80, 80, 0, 0, 0, 92}, "K 40 CRC stop at 2");
+      expect_true(r.dropped_max == 240, $sformatf("K 40 dropped bound %0d", r.dropped_max));
+    end
+    d.esd_en = 1'b1;
+    d.esd_start = 1;
+    d.esd_threshold = 8'd255;
+    r = decode_block(d, NOISELESS, 0, sent);
+    expect_true(r.dropped_max == ((r.half_iters == 1) ? 292 : 264), $sformatf("K 40 dropped bound with ESD %0d", r.dropped_max));
+
+    // early state decision from iteration 2, K 1056: U 66, NW 9
+    d = full_rate_desc(1056, 1'b0, 3, 1'b0, 0);
+    d.esd_en = 1'b1;
+    d.esd_start = 2;
+    d.esd_threshold = 8'd20;
+    r = decode_block(d, -2.0, 321, sent);
+    sum_decided = 0;
+    sum_gained = 0;
+    foreach (r.trace.half[i]) begin
+      sum_decided += r.trace.half[i].decided_total;
+      if (r.trace.half[i].h >= 5) sum_gained += r.trace.half[i].dstate_writes.sum();
+    end
+    expect_true(sum_decided > 0 && sum_gained > 0, "decisions from iteration 2");
+    expect_counts(r, '{1056 * 9, 3 * 1056, 1056 * 5, 1056 * 6, 1056 * 6 - sum_decided, 1056 * 6 - sum_decided,
+                       2 * 264, 2 * 264 + sum_gained, 4 * 8 * 10, 1056 * 6 + 36 * 7}, "K 1056 ESD from 2");
+
+    // three walks write the LLR set three times
+    d = make_desc(40, 0, 300, 192, 0, 1'b0, 16, 1, 1'b0, 0, 0, 0);
+    d.sb_write = 1'b1;
+    r = decode_block(d, NOISELESS, 0, sent);
+    expect_true(r.status == STATUS_OK && r.access[ACC_LLR_WR] == 360, $sformatf("LLR writes %0d", r.access[ACC_LLR_WR]));
+
+    // errors report zero
+    d.iter_limit = 0;
+    r = decode_block(d, NOISELESS, 0, sent);
+    expect_true(r.status == STATUS_PARAM && r.access.sum() == 0 && r.dropped_max == 0, "parameter error counts zero");
+    close_test("counters");
+  endfunction
+
+  // HARQ AND REPETITION
+  // Null positions of the circular buffer from the matrix form of the
+  // sub-block interleaver
+  function automatic void null_map(int k, int f, input int perm[32], output bit is_null[]);
+    int r;
+    int nulls;
+    int y;
+    r = (k + 4 + 31) / 32;
+    nulls = 32 * r - (k + 4);
+    is_null = new[96 * r];
+    for (int col = 0; col < 32; col++) begin
+      for (int row = 0; row < r; row++) begin
+        y = 32 * row + perm[col];
+        is_null[col * r + row] = (y < nulls) || (y - nulls < f);
+        is_null[32 * r + 2 * (col * r + row)] = (y < nulls) || (y - nulls < f);
+      end
+    end
+    for (int m = 0; m < 32 * r; m++) begin
+      y = (perm[m / r] + 32 * (m % r) + 1) % (32 * r);
+      is_null[32 * r + 2 * m + 1] = (y < nulls);
+    end
+  endfunction
+
+  // Non-null positions in walk order from k0, one walk
+  function automatic void walk_order(int k, int f, int ncb, int k0, output int order[$]);
+    bit is_null[];
+    null_map(k, f, std_perm, is_null);
+    order.delete();
+    for (int j = 0; j < ncb; j++) if (!is_null[(k0 + j) % ncb]) order.push_back((k0 + j) % ncb);
+  endfunction
+
+  function automatic void test_harq();
+    byte           llr[];
+    byte           sb_in[];
+    byte           sb[];
+    int            d0[];
+    int            d1[];
+    int            d2[];
+    int            order[$];
+    bit            is_null[];
+    byte           none[];
+    int            expected[];
+    desc_t         d;
+    stn_job_result r;
+    stn_job_result r2;
+    bit            c[];
+    byte           sent[];
+
+    // K 40, Ncb 192, rv 0: R 2, k0 4, 132 non-null positions
+    walk_order(40, 0, 192, 4, order);
+    null_map(40, 0, std_perm, is_null);
+    expect_true(order.size() == 132 && stn_rm_model::k0(40, 192, 0) == 4 && stn_rm_model::walks(40, 0, 300, 192, std_perm) == 3,
+                "K 40 geometry");
+
+    // three walks of 31, 127 and -128: saturation walk by walk leaves 0 where
+    // the third walk reached and 31 beyond, whatever the old value was
+    sb_in = new[192];
+    foreach (sb_in[q]) sb_in[q] = is_null[q] ? 8'sd99 : (q % 4 == 0) ? -8'sd128 : (q % 4 == 1) ? 8'sd100 : (q % 4 == 2) ? 8'sd5 : -8'sd7;
+    llr = new[300];
+    foreach (llr[i]) llr[i] = (i < 132) ? 8'sd31 : (i < 264) ? 8'sd127 : -8'sd128;
+    stn_rm_model::recover(40, 0, 300, 192, 0, std_perm, llr, sb_in, d0, d1, d2, sb);
+    expected = new[192];
+    foreach (order[i]) expected[order[i]] = (i < 36) ? 0 : 31;
+    foreach (sb[q]) expect_true(sb[q] == expected[q], $sformatf("three walks, position %0d is %0d, expected %0d", q, sb[q], expected[q]));
+
+    // first transmission of 20, 20 and -20 gives 11, not the unsaturated 20
+    foreach (llr[i]) llr[i] = (i < 264) ? 8'sd20 : -8'sd20;
+    stn_rm_model::recover(40, 0, 300, 192, 0, std_perm, llr, none, d0, d1, d2, sb);
+    foreach (order[i]) expected[order[i]] = (i < 36) ? 11 : 31;
+    foreach (sb[q]) expect_true(sb[q] == expected[q], $sformatf("first transmission, position %0d", q));
+
+    // one walk of 100 bytes: the old value saturated on input, then combined,
+    // and positions after the last byte keep the saturated old value
+    foreach (llr[i]) llr[i] = 8'sd10;
+    stn_rm_model::recover(40, 0, 100, 192, 0, std_perm, llr, sb_in, d0, d1, d2, sb);
+    foreach (order[i]) begin
+      expected[order[i]] = (order[i] % 4 == 0) ? -31 : (order[i] % 4 == 1) ? 31 : (order[i] % 4 == 2) ? 5 : -7;
+      if (i < 100) expected[order[i]] = (expected[order[i]] + 10 > 31) ? 31 : expected[order[i]] + 10;
+    end
+    foreach (sb[q]) expect_true(sb[q] == expected[q], $sformatf("one walk, position %0d is %0d, expected %0d", q, sb[q], expected[q]));
+
+    // rv 2 wraps at Ncb below KW
+    walk_order(40, 0, 150, stn_rm_model::k0(40, 150, 2), order);
+    foreach (llr[i]) llr[i] = 8'sd3;
+    stn_rm_model::recover(40, 0, order.size() + 5, 150, 2, std_perm, llr, none, d0, d1, d2, sb);
+    expected = new[150];
+    foreach (order[i]) expected[order[i]] = (i < 5) ? 6 : 3;
+    foreach (sb[q]) expect_true(sb[q] == expected[q], $sformatf("rv 2, position %0d", q));
+    expect_true(stn_rm_model::k0(40, 150, 2) == 2 * (2 * 10 * 2 + 2), "k0 of rv 2");
+
+    // a retransmission decodes and writes the combined buffer
+    d = make_desc(1056, 16, 1500, stn_rm_model::kw(1056), 0, 1'b0, 16, 4, 1'b0, 0, 0, 0);
+    d.sb_write = 1'b1;
+    seeded_job(d, -1.0, 55, c, llr, 5);
+    r = stn_job_model::run(d, std_perm, llr);
+    d.harq = 1'b1;
+    d.rv = 2;
+    seeded_job(d, -1.0, 56, c, llr, 5);
+    expect_true(stn_job_model::stream_used(d, STREAM_SB_RD), "HARQ reads the soft buffer");
+    r2 = stn_job_model::run(d, std_perm, llr, r.sb_out);
+    stn_rm_model::recover(1056, 16, 1500, int'(d.ncb), 2, std_perm, llr, r.sb_out, d0, d1, d2, sb);
+    expect_true(r2.status == STATUS_OK && same_bytes(r2.sb_out, sb), $sformatf("retransmission: %s", r2.describe()));
+    stn_turbo_model::pack(1056, 16, c, sent);
+    expect_true(!same_bytes(r.decoded, sent) && same_bytes(r2.decoded, sent), $sformatf("retransmission decodes: %s, first %s", r2.describe(), r.describe()));
+    d.harq = 1'b0;
+    d.e = 6000;
+    expect_true(stn_job_model::stream_used(d, STREAM_SB_RD), "repeated walks read the soft buffer back");
+    d.e = 1500;
+    expect_true(!stn_job_model::stream_used(d, STREAM_SB_RD), "one walk reads no soft buffer");
+    close_test("harq");
+  endfunction
+
+  // ENCODE JOBS
+  function automatic void test_encode();
+    desc_t         d;
+    stn_job_result r;
+    stn_rng        rng;
+    byte           info[];
+    bit            c[];
+    bit            z[2][];
+    bit            tail_bits[2][6];
+    int            streams[3][];
+    bit            is_null[];
+    int            order[$];
+    int            state;
+    int            u;
+    int            a;
+    int            kpi;
+    int            nulls;
+    int            col;
+    int            bit_value;
+    int            e_bits[];
+    int            cases[4][6] = '{'{40, 0, 0, 192, 132, 3}, '{40, 8, 2, 192, 300, 1}, '{1056, 32, 3, 3000, 2000, 5},
+                                   '{6144, 0, 1, 18528, 18444, 9}};
+    int            k;
+    int            f;
+
+    // all-zero information gives all-zero bits, padded to whole bytes
+    d = make_desc(40, 0, 13, 192, 0, 1'b0, 16, 1, 1'b0, 0, 0, 0);
+    d.job_type = JOB_ENCODE;
+    info = new[5];
+    r = stn_job_model::run_encode(d, std_perm, info);
+    expect_true(r.status == STATUS_OK && r.encoded.size() == 2 && r.encoded[0] == 0 && r.encoded[1] == 0, "zero block");
+    expect_true(stn_param_check::check(d) == STATUS_PARAM, "encode job refused by the decode checks");
+
+    foreach (cases[i]) begin
+      k = cases[i][0];
+      f = cases[i][1];
+      d = make_desc(k, f, cases[i][4], cases[i][3], cases[i][2], 1'b0, 0, 0, 1'b0, 0, 0, 0);
+      d.job_type = JOB_ENCODE;
+      rng = new(cases[i][5]);
+      info = new[(k - f + 7) / 8];
+      foreach (info[n]) info[n] = byte'(rng.next32());
+      r = stn_job_model::run_encode(d, std_perm, info);
+
+      // encoder of the decoder note, trellis written again here
+      c = new[k];
+      for (int n = 0; n < k - f; n++) c[f + n] = info[n / 8][n % 8];
+      for (int e = 0; e < 2; e++) begin
+        z[e] = new[k];
+        state = 0;
+        for (int j = 0; j < k; j++) begin
+          u = (e == 0) ? int'(c[j]) : int'(c[stn_qpp_table::pi(k, int'(d.f1), int'(d.f2), j)]);
+          a = u ^ ((state >> 1) & 1) ^ (state & 1);
+          z[e][j] = 1'(a ^ (state >> 2) ^ (state & 1));
+          state = trellis_next(state, u);
+        end
+        for (int i2 = 0; i2 < 3; i2++) begin
+          tail_bits[e][2 * i2] = 1'(((state >> 1) ^ state) & 1);
+          tail_bits[e][2 * i2 + 1] = 1'(((state >> 2) ^ state) & 1);
+          state = state >> 1;
+        end
+      end
+      for (int s = 0; s < 3; s++) streams[s] = new[k + 4];
+      for (int j = 0; j < k; j++) begin
+        streams[0][j] = c[j];
+        streams[1][j] = z[0][j];
+        streams[2][j] = z[1][j];
+      end
+      // x_K z_K x_K+1 / z_K+1 x_K+2 z_K+2 and the same for the second encoder
+      for (int e = 0; e < 2; e++) begin
+        streams[0][k + 2 * e] = tail_bits[e][0];
+        streams[1][k + 2 * e] = tail_bits[e][1];
+        streams[2][k + 2 * e] = tail_bits[e][2];
+        streams[0][k + 2 * e + 1] = tail_bits[e][3];
+        streams[1][k + 2 * e + 1] = tail_bits[e][4];
+        streams[2][k + 2 * e + 1] = tail_bits[e][5];
+      end
+
+      // circular buffer by the matrix form, then the walk with repetition
+      null_map(k, f, std_perm, is_null);
+      kpi = 32 * ((k + 4 + 31) / 32);
+      nulls = kpi - (k + 4);
+      walk_order(k, f, int'(d.ncb), stn_rm_model::k0(k, int'(d.ncb), int'(d.rv)), order);
+      e_bits = new[int'(d.e)];
+      foreach (e_bits[n]) begin
+        int q;
+        int m;
+        int y;
+        q = order[n % order.size()];
+        if (q < kpi) begin
+          y = std_perm[q / (kpi / 32)] + 32 * (q % (kpi / 32));
+          bit_value = streams[0][y - nulls];
+        end else begin
+          m = (q - kpi) / 2;
+          y = std_perm[m / (kpi / 32)] + 32 * (m % (kpi / 32));
+          if ((q - kpi) % 2 == 0) bit_value = streams[1][y - nulls];
+          else bit_value = streams[2][(y + 1) % kpi - nulls];
+        end
+        e_bits[n] = bit_value;
+      end
+      expect_true(r.status == STATUS_OK && r.encoded.size() == (int'(d.e) + 7) / 8, $sformatf("case %0d size", i));
+      foreach (e_bits[n])
+        expect_true(r.encoded[n / 8][n % 8] == e_bits[n][0], $sformatf("case %0d bit %0d", i, n));
+      for (int n = int'(d.e); n < 8 * r.encoded.size(); n++) expect_true(r.encoded[n / 8][n % 8] == 0, "padding");
+      if (int'(d.e) > order.size())
+        for (int n = order.size(); n < int'(d.e); n++)
+          expect_true(r.encoded[n / 8][n % 8] == r.encoded[(n - order.size()) / 8][(n - order.size()) % 8], "repetition");
+      expect_true(r.access.sum() == 0 && !r.sb_invalid && !r.halt && r.half_iters == 0 && r.decoded.size() == 0,
+                  "encode completion fields");
+    end
+
+    // checks of an encode job, other fields ignored
+    d = make_desc(40, 0, 13, 192, 0, 1'b0, 0, 0, 1'b0, 0, 30, 0);
+    d.job_type = JOB_ENCODE;
+    d.sb_write = 1'b1;
+    d.sb_out_addr = 3;
+    expect_true(stn_job_model::encode_status(d, std_perm) == STATUS_OK, "ignored fields");
+    d.e = 0;
+    expect_true(stn_job_model::encode_status(d, std_perm) == STATUS_PARAM, "E 0");
+    d.e = 32767;
+    expect_true(stn_job_model::encode_status(d, std_perm) == STATUS_OK, "E 32767");
+    d.ncb = 63;
+    expect_true(stn_job_model::encode_status(d, std_perm) == STATUS_PARAM, "Ncb below KPI");
+    d.ncb = 192;
+    d.out_addr = 4;
+    expect_true(stn_job_model::encode_status(d, std_perm) == STATUS_PARAM, "output address");
+    d.out_addr = 0;
+    d.f1 = 3;
+    d.f2 = 2;
+    r = stn_job_model::run_encode(d, std_perm, info);
+    expect_true(r.status == STATUS_QPP && !r.sb_invalid && !r.halt && r.encoded.size() == 0, "QPP error");
+    close_test("encode");
+  endfunction
+
   initial begin
     test_crc_catalogue();
     test_crc_block();
@@ -889,6 +1786,15 @@ module tb_stn_model;
     test_decode_noisy();
     test_decode_punctured();
     test_stop_rules();
+    test_esd_pieces();
+    test_esd_off_identical();
+    test_esd_strong();
+    test_esd_precedence();
+    test_esd_disagree();
+    test_esd_first();
+    test_counters();
+    test_harq();
+    test_encode();
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "model self-test failed");
     $finish;
