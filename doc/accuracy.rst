@@ -4,9 +4,10 @@ Accuracy bound
 The accuracy target compares the fixed-point decoder of the bit-exact model
 with a floating-point log-MAP decoder at 10% frame error rate (FER), for
 K = 6,144, rate 1/3, BPSK over AWGN and six iterations. The fixed-point
-decoder must come within 0.2 dB of the floating-point one. The same run
-measures the energy target on iterations, which asks for a mean of at most
-three full iterations at the Es/N0 where the fixed-point FER is 1%.
+decoder must come within 0.2 dB of the floating-point one, with early state
+decision off and with it on at its default setting. The same run measures the
+energy target on iterations, which asks for a mean of at most three full
+iterations at the Es/N0 where the fixed-point FER is 1%.
 
 Both are measured by ``make accuracy``, which is kept out of CI. It builds
 ``dv/model/stn_fer.sv`` in ``build/accuracy/model``, runs ``dv/float/accuracy.py``
@@ -14,13 +15,46 @@ on eight processes, and writes ``points.txt`` and ``results.txt`` to
 ``build/accuracy``. It fails when a target is missed or when the sweep does not
 bracket a crossing. ``ACCURACY_JOBS`` sets the number of processes, and
 ``ACCURACY_SCALE`` takes a fraction of the frame counts for a quick check of
-the flow.
+the flow. ``ACCURACY_RUNS`` selects runs of the table below, and a run left out
+is reported as not run and fails the target. ``ACCURACY_ESD_THRESH`` and
+``ACCURACY_ESD_START`` set the early-state-decision run (default T = 50,
+S = 4, chosen below). ``ACCURACY_ARGS`` passes options to the script:
+``--window LO HI`` simulates only the points from LO to HI dB, and ``--reuse
+FILE`` takes the runs that are not simulated from the ``points.txt`` of an
+earlier run.
+
+Three more targets, also outside CI, cover the energy targets:
+
+* ``make esd-study`` sweeps the early-state-decision threshold and start
+  iteration in the model at the 1% point,
+* ``make iter-study`` measures what sets the iteration count there,
+* ``make energy`` reads the block's own access counters in the top-level
+  testbench, with early state decision on and off.
 
 Decoders
 --------
 
-The fixed-point decoder is the reference model (``stn_job_model``), driven by
-the frame error program of the reference model note. Each frame is a CRC24A block of
+The fixed-point decoder is the reference model, driven by the frame error
+program of the reference model note (``dv/model/stn_fer.sv``). The program
+calls the rate recovery and the decode loop that ``stn_job_model`` calls, and
+keeps the decode trace for the access counts. Besides the plusargs of the
+reference model note, it takes these:
+
+======================= ======= ==============================================
+plusarg                 default meaning
+======================= ======= ==============================================
+``+FER_ESD``            0       1 enables early state decision
+``+FER_ESD_THRESH``     40      threshold T
+``+FER_ESD_START``      1       start iteration S
+``+FER_LIST_ERRORS``    0       1 adds a line ``frame_errors`` with the
+                                indices of the failed frames of each point
+======================= ======= ==============================================
+
+Each point line then reads ``es_n0_db frames errors mean_iterations metric_rd
+metric_wr decided_rd decided_wr``, the last four being totals over the point's
+frames counted as in section "Early state decision" below.
+
+Each frame is a CRC24A block of
 K = 6,144 with (f1, f2) = (263, 480), rate matched at rv 0 with Ncb = KW and
 E = 3(K + 4) = 18,444, so every coded bit is sent exactly once. The accuracy
 runs use six iterations with the CRC stop off and a sign count of 0. The
@@ -69,9 +103,13 @@ log_map      model, log-MAP, 6 iterations, no stop     -4.6 to -3.9  1,500     2
 max_log      model, max-log with scale 11/16,          -4.5 to -3.8  500       250
              6 iterations, no stop
 crc_stop     model, log-MAP, CRC stop, limit 8         -4.5 to -4.0  2,500     250
+log_map_esd  model, log-MAP, early state decision,     -4.6 to -3.9  1,500     250
+             6 iterations, no stop
 ============ ========================================= ============= ========= ========
 
-The run has 188 jobs and 39,192 frames. Because every job is seeded, two runs
+The log_map_esd run reuses the seeds of log_map, so the two decode the same
+frames and differ by early state decision alone. Without it the run has 188
+jobs and 39,192 frames. Because every job is seeded, two runs
 gave identical counts. They took 29 and 32 minutes on eight cores that were
 shared with other work, or 71 to 78 CPU-minutes.
 
@@ -90,9 +128,25 @@ interpolated linearly in Es/N0 to the 1% crossing.
 Results
 -------
 
-All figures come from one run of ``make accuracy`` with the frame counts
-above. The value is the linear interpolation, sigma is its counting error, and
-the quadratic column gives the fit that checks the interpolation.
+The figures without early state decision come from one run of ``make
+accuracy`` with the frame counts above. The value is the linear interpolation,
+sigma is its counting error, and the quadratic column gives the fit that checks
+the interpolation.
+
+The early-state-decision rows come from a later run of the log_map_esd sweep
+alone, at its four points from -4.3 to -4.0 dB with the full 1,500 frames
+each, on two processes in 24 minutes:
+
+.. code-block:: text
+
+   make accuracy ACCURACY_RUNS=log_map_esd \
+     ACCURACY_ARGS="--window -4.3 -4.0 --reuse <points.txt of the full run>"
+
+The float and log_map points of that run were taken from the full run through
+``--reuse`` and not simulated again. They are seeded and neither decoder
+changed, so a new simulation gives the same counts. Because max_log and
+crc_stop were not run, that run reports them as not run and ends with a
+failure.
 
 ========================================= ======= ====== ========= ====== ======= =================
 quantity                                  value   sigma  quadratic target result  measured by
@@ -102,6 +156,10 @@ fixed log-MAP, Es/N0 at FER 10% (dB)      -4.180  0.004  -4.173                 
 fixed max-log, Es/N0 at FER 10% (dB)      -4.040  0.008  -4.034                   ``make accuracy``
 gap, fixed log-MAP against float (dB)     0.172   0.006  0.175     0.2    met     ``make accuracy``
 gap, fixed max-log against float (dB)     0.312   0.009  0.314                    ``make accuracy``
+fixed log-MAP with early state decision   -4.179  0.004  -4.185                   ``make accuracy``
+(T = 50, S = 4), Es/N0 at FER 10% (dB)
+gap, fixed log-MAP with early state       0.173   0.006  0.163     0.2    met     ``make accuracy``
+decision against float (dB)
 CRC stop, Es/N0 at FER 1% (dB)            -4.261  0.008  -4.258                   ``make accuracy``
 CRC stop, mean full iterations at FER 1%  5.86                     3      missed  ``make accuracy``
 ========================================= ======= ====== ========= ====== ======= =================
@@ -111,9 +169,17 @@ CRC stop, mean full iterations at FER 1%  5.86                     3      missed
   it by 0.003 dB.
 * Energy, iterations: missed. At the 1% point the decoder needs 5.86 full
   iterations on average, almost twice the target. The mean falls slowly above
-  it (4.53 at -4.0 dB), so no point of the sweep meets the target.
+  it (4.53 at -4.0 dB), so no point of the sweep meets the target. Section
+  "Iterations at the 1% point" shows that an ideal stop cannot meet it either.
 * Max-log with scale 11/16 costs another 0.14 dB against the fixed log-MAP
   decoder. It has no target of its own.
+* Early state decision at its default setting (T = 50, S = 4) keeps the
+  accuracy target with a gap of 0.173 dB. On the same frames it fails at most
+  two more frames in 1,500 at -4.3 to -4.1 dB, but at -4.0 dB it
+  fails 14 frames where the decoder without it fails 3. With six iterations
+  and no stop, decisions keep being made after the block has converged or
+  stalled, and a wrong one stays for the job. We have not run the points
+  beyond -4.0 dB, so the size of this floor is not known.
 
 We have not split the log-MAP gap by source (channel quantization, 8-bit
 extrinsics, the correction table, 32-stage windows with boundary vectors from
@@ -126,17 +192,199 @@ Points
 FER per point, with the mean full iterations of the CRC run in the last
 column.
 
-=========== ========== ========== ========== ========== ===========
-Es/N0 (dB)  float      log_map    max_log    crc_stop   iterations
-=========== ========== ========== ========== ========== ===========
+=========== ========== ========== ========== =========== ========== ===========
+Es/N0 (dB)  float      log_map    max_log    log_map_esd crc_stop   iterations
+=========== ========== ========== ========== =========== ========== ===========
 -4.7        0.9844
 -4.6        0.8467     0.9940
--4.5        0.5576     0.9413     0.9980     0.4796     7.57
--4.4        0.2051     0.7473     0.9680     0.1436     6.86
--4.3        0.0469     0.4213     0.8320     0.0248     6.13
--4.2        0.0078     0.1393     0.5000     0.0024     5.45
--4.1        0.0020     0.0273     0.2540     0          4.92
--4.0        0          0.0020     0.0540     0          4.53
+-4.5        0.5576     0.9413     0.9980                 0.4796     7.57
+-4.4        0.2051     0.7473     0.9680                 0.1436     6.86
+-4.3        0.0469     0.4213     0.8320     0.4213      0.0248     6.13
+-4.2        0.0078     0.1393     0.5000     0.1400      0.0024     5.45
+-4.1        0.0020     0.0273     0.2540     0.0287      0          4.92
+-4.0        0          0.0020     0.0540     0.0093      0          4.53
 -3.9                   0.0007     0.0200
 -3.8                              0
-=========== ========== ========== ========== ========== ===========
+=========== ========== ========== ========== =========== ========== ===========
+
+Early state decision
+--------------------
+
+The threshold T and the start iteration S of early state decision were studied
+in the model at the operating point of the energy target, before the RTL
+(design review row DR9). ``make esd-study`` runs the frame error program with
+the CRC stop on, a limit of eight iterations and a sign count of 0 at
+-4.26 dB, the 1% point of the crc_stop run. With early state decision off the
+study's own frames give an FER of 1.00% there, which confirms the point. Every
+setting decodes the same 1,000 frames (four seeded jobs of 250), so the
+settings can be compared frame by frame.
+
+The access counts follow the decoder note, section "Early state decision",
+over the half-iterations 1 to H whose decisions are output:
+
+* a stage costs one write and one read of the forward-metric array, unless it
+  is decided, earlier or in the same half-iteration,
+* the first half-iteration with decisions of each decoder writes every
+  decided-state word of its segments and reads none, and every later one
+  reads every word and writes the words that gained a decision.
+
+Both counts are given per decoded bit (K = 6,144). The saving is that of the
+state-metric accesses against the same frames with early state decision off.
+"Lost" counts frames that fail with the setting and pass without it, and
+"gained" the reverse.
+
+====== ====== ====== ===== ====== ========== ============ ====== ============
+T      S      FER    lost  gained iterations state-metric saving decided-state
+                                             per bit             per bit
+====== ====== ====== ===== ====== ========== ============ ====== ============
+off           0.0100                5.830    23.320                0.000
+20     1      1.0000 990   0        8.000    18.010       22.8%  4.925
+30     1      0.3480 338   0        6.487    20.136       13.7%  3.880
+40     1      0.0390 29    0        5.879    21.792       6.6%   3.255
+60     1      0.0100 0     0        5.830    23.120       0.9%   2.968
+80     1      0.0100 0     0        5.830    23.308       0.1%   2.919
+120    1      0.0100 0     0        5.830    23.320       0.0%   2.915
+20     2      1.0000 990   0        8.000    17.972       22.9%  4.394
+30     2      0.3470 337   0        6.484    20.135       13.7%  3.376
+40     2      0.0390 29    0        5.879    21.792       6.6%   2.755
+60     2      0.0100 0     0        5.830    23.120       0.9%   2.468
+80     2      0.0100 0     0        5.830    23.308       0.1%   2.419
+120    2      0.0100 0     0        5.830    23.320       0.0%   2.415
+20     3      0.9990 989   0        7.997    17.957       23.0%  3.809
+30     3      0.3430 333   0        6.479    20.141       13.6%  2.856
+40     3      0.0390 29    0        5.879    21.792       6.6%   2.254
+50     3      0.0100 0     0        5.830    22.707       2.6%   2.058
+60     3      0.0100 0     0        5.830    23.120       0.9%   1.968
+80     3      0.0100 0     0        5.830    23.308       0.1%   1.919
+120    3      0.0100 0     0        5.830    23.320       0.0%   1.915
+50     4      0.0100 0     0        5.830    22.707       2.6%   1.556
+60     4      0.0100 0     0        5.830    23.120       0.9%   1.468
+50     5      0.0100 0     0        5.830    22.712       2.6%   1.025
+60     5      0.0100 0     0        5.830    23.121       0.9%   0.961
+====== ====== ====== ===== ====== ========== ============ ====== ============
+
+The rows with T = 50 and S = 4 or 5 come from ``make esd-study
+ESD_STUDY_THRESHOLDS="50 60" ESD_STUDY_STARTS="3 4 5"``, the others from
+``make esd-study``. Both runs gave the same row for early state decision off.
+
+* The energy target is missed. No setting that keeps the FER saves more than
+  2.6% of the state-metric accesses, against a target of 15%. The settings
+  that save more lose frames: T = 40 fails four times as many frames, T = 30
+  a third of them and T = 20 all of them, because a wrong decision becomes a
+  flagged bit that the decoders keep for the rest of the job.
+* The start iteration does not change the saving. Stages whose second-largest
+  forward metric lies 50 below the largest appear only as a block converges,
+  and the CRC stop ends the job in the half-iteration where that happens. The
+  savings of 15% to 30% in J. Lindblom, *Turbo Decoding with Early State
+  Decisions*, Linköping University, 2008 (Section 5.2.2) were measured with a
+  stop rule that waits for three sign-stable iterations (Section 5.1.1), so
+  they come from iterations after convergence that CRC stopping removes. Its
+  threshold of 22 nat is 88 in the units of T.
+* The decided-state memory costs more accesses than it saves. Every
+  half-iteration with decisions reads every word, which is 0.25 accesses per
+  bit and half-iteration, so even the best setting spends 1.0 to 2.1 word
+  accesses per bit to save 0.6 state-metric accesses per bit. A decided-state
+  word is 16 bits and a forward-metric word 80 bits, so the energy balance per
+  access differs, but the saving is small either way.
+
+The decision rule of the decoder note therefore cannot reach the target, and
+the gating must be redesigned. We keep T = 50 and S = 4 as the default
+setting of the accuracy and energy runs. It has the largest saving that loses
+no frame (the same as S = 3, with fewer decided-state accesses), and its
+accuracy is given in the results above.
+
+Energy run
+----------
+
+``make energy`` checks the saving on the block itself. It runs the ``energy``
+test of the top-level testbench (``dv/energy/energy.py`` calls the simulator)
+on six seeds of 16 jobs each at -4.26 dB, once with early state decision off
+and once on at T = 50 and S = 4. Each seed gives the same jobs either way:
+K = 6,144 with the LTE pair, rv 0, Ncb = KW, E = 18,444, CRC24A with the CRC
+stop on, limit 8 and log-MAP. The script pairs the jobs, sums the counters of
+the completions and fails when the saving is below 15%, when a run lacks its
+PASS verdict or a job its counters, or when a job ends with an error status.
+``ENERGY_SEEDS``, ``ENERGY_JOBS``, ``ENERGY_THRESH``, ``ENERGY_START`` and
+``ENERGY_PARALLEL`` change the run.
+
+========================================= ========== ========== ====== ======
+per decoded bit, 96 jobs                  ESD off    ESD on     target result
+========================================= ========== ========== ====== ======
+forward-metric reads and writes           22.958     22.296
+saving of forward-metric accesses                    2.9%       15%    missed
+decided-state word reads and writes       0          1.519
+mean full iterations                      5.74       5.74       3      missed
+jobs with a CRC failure                   0          0
+========================================= ========== ========== ====== ======
+
+Every job passed the scoreboard against the model in both runs. Without early
+state decision, every job read and wrote its forward-metric arrays exactly K
+times per half-iteration. The block's counters agree with the model study
+(2.6% and 1.56 decided-state accesses per bit on other frames), so the miss is
+one of the decision rule and not of the RTL.
+
+Iterations at the 1% point
+--------------------------
+
+The crc_stop run needs 5.86 full iterations at its 1% point, against a target
+of at most three. ``make iter-study`` looks for what sets that figure. It runs
+the floating-point decoder with an iteration limit of eight and a genie stop
+(``turbo_float.py --genie``), which ends each frame after the first
+half-iteration whose decisions equal the sent bits. No stop rule can end a
+frame earlier without sending it in error, so the genie bounds what CRC
+stopping can reach. It also runs ``dv/energy/stn_iter_study.sv``, the decode
+loop of the model with the CRC stop on and a limit of eight, in three variants
+on the same 1,000 frames per point:
+
+* model, the decoder of the decoder note (the plain loop gives the same
+  decoded bits and half-iterations as ``stn_job_model`` on the frames it was
+  checked on),
+* train, where the first half-iteration of each decoder takes its segment and
+  window boundary vectors from a 32-stage training recursion over the
+  neighbouring stages instead of the equiprobable vector,
+* train_flip, which adds to train a CRC check of the decisions with one or two
+  of the eight least reliable bits inverted when the plain check fails. Each
+  pattern is checked through the CRC syndromes of its positions, without a
+  second sweep.
+
+============ =========== ====== ====== ==========
+decoder      Es/N0 (dB)  frames FER    iterations
+============ =========== ====== ====== ==========
+float_genie  -4.40       256    0.0117 5.63
+float_genie  -4.35       256    0.0039 5.19
+float_genie  -4.30       256    0      4.79
+float_genie  -4.26       256    0      4.59
+float_genie  -4.00       256    0      3.63
+float_genie  -3.80       256    0      3.10
+model        -4.30       1,000  0.0170 6.11
+model        -4.26       1,000  0.0100 5.83
+train        -4.30       1,000  0.0140 5.88
+train        -4.26       1,000  0.0050 5.60
+train_flip   -4.30       1,000  0.0090 5.66
+train_flip   -4.26       1,000  0.0030 5.38
+============ =========== ====== ====== ==========
+
+* An ideal stop does not reach the target. The floating-point decoder with the
+  genie needs 4.6 iterations at -4.26 dB and about 5.6 at its own 1% point
+  (-4.39 dB), and it still needs more than three at -3.8 dB, where the FER of
+  every decoder here is far below 1%. The 1% point of a K = 6,144 turbo code
+  lies in its waterfall, where the decoder needs five to six iterations, so
+  three mean iterations at that point cannot be reached by stopping alone.
+* The fixed-point decoder spends about 1.2 iterations more than the genie at
+  -4.26 dB. Most of that difference comes from the decoder being 0.17 dB
+  weaker, and a better decoder does not help the target: it moves the 1% point
+  down the waterfall, where more iterations are needed.
+* train and train_flip lower the iterations at -4.26 dB by 0.23 and 0.45, but
+  almost only because they lower the FER. At its own 1% point (-4.29 dB by
+  interpolation) train needs 5.79 iterations against 5.83. train_flip reaches
+  1% just below -4.30 dB, where it needs about 5.7. The training variant is a
+  gain of about 0.03 dB in the waterfall and could be built for that reason,
+  but neither variant is worth building for the iteration target.
+* The flipped-bit check passes words that the plain CRC would refuse, so it
+  raises the rate of undetected errors. It let none through here, but in a
+  separate run of 2,000 frames at -4.26 dB (``Vstn_iter_study`` with
+  ``+STUDY_FRAMES=1000 +STUDY_TRAIN=32 +STUDY_FLIPS=8`` on seeds 1 and 2) it
+  let one through, which is far above the rate of the plain CRC24A.
+
+The iteration target is therefore missed by the code itself at this operating
+point, not by the stop rule or the fixed-point decoder.

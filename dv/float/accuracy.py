@@ -18,8 +18,9 @@ ENERGY_LIMIT_ITERATIONS = 3.0
 
 
 class Run:
-    def __init__(self, name, label, start, points, frames, chunk, plusargs=None):
+    def __init__(self, name, label, start, points, frames, chunk, plusargs=None, paired=None):
         self.name = name
+        self.paired = paired
         self.label = label
         self.es_n0 = [round(start + 0.1 * i, 2) for i in range(points)]
         self.frames = frames
@@ -47,25 +48,40 @@ RUNS = [
         ["+FER_ITER=6", "+FER_MAX_LOG=1", "+FER_SCALE=11", "+FER_CRC_STOP=0", "+FER_SIGN=0"]),
     Run("crc_stop", "fixed-point log-MAP, CRC stop, limit 8", -4.5, 6, 2500, 250,
         ["+FER_ITER=8", "+FER_MAX_LOG=0", "+FER_CRC_STOP=1", "+FER_SIGN=0"]),
+    # same frames as log_map, so the two differ by early state decision alone
+    Run("log_map_esd", "fixed-point log-MAP with early state decision, 6 iterations", -4.6, 8, 1500, 250,
+        ["+FER_ITER=6", "+FER_MAX_LOG=0", "+FER_CRC_STOP=0", "+FER_SIGN=0", "+FER_ESD=1"],
+        paired="log_map"),
 ]
 
 
-def make_jobs(model, scale):
+def make_jobs(model, scale, esd_args, selected, window=None):
     jobs = []
     seed = 1
+    seeds = {}
     for run in RUNS:
         frames = max(run.chunk, int(run.frames * scale) // run.chunk * run.chunk)
         for x in run.es_n0:
-            for _ in range(frames // run.chunk):
+            for chunk in range(frames // run.chunk):
+                # seeds follow the table order, so a run keeps its frames whichever runs are selected
+                if run.paired is None:
+                    seeds[(run.name, x, chunk)] = seed
+                    seed += 1
+                job_seed = seeds[(run.paired or run.name, x, chunk)]
+                if run.name not in selected:
+                    continue
+                if window and not window[0] - 1e-6 <= x <= window[1] + 1e-6:
+                    continue
                 if run.plusargs is None:
                     command = [sys.executable, FLOAT_DECODER, "--frames", str(run.chunk),
-                               "--batch", str(run.chunk), "--seed", str(seed), "--", f"{x:.2f}"]
+                               "--batch", str(run.chunk), "--seed", str(job_seed), "--", f"{x:.2f}"]
                 else:
-                    command = [model, f"+verilator+seed+{seed}", "+verilator+quiet",
+                    command = [model, f"+verilator+seed+{job_seed}", "+verilator+quiet",
                                "+FER_K=6144", f"+FER_FRAMES={run.chunk}", f"+FER_START={x:.2f}",
-                               "+FER_POINTS=1", f"+FER_SEED={seed}"] + run.plusargs
+                               "+FER_POINTS=1", f"+FER_SEED={job_seed}"] + run.plusargs
+                    if run.paired is not None:
+                        command += esd_args
                 jobs.append((run, x, command))
-                seed += 1
     return jobs
 
 
@@ -76,7 +92,7 @@ def run_job(job):
         raise RuntimeError(f"{' '.join(command)} exited with {result.returncode}\n{result.stderr}")
     for line in result.stdout.splitlines():
         fields = line.split()
-        if len(fields) == 4 and fields[0] != "es_n0_db":
+        if len(fields) >= 4 and fields[0].lstrip("-").replace(".", "", 1).isdigit():
             frames, errors = int(fields[1]), int(fields[2])
             iterations = float(fields[3]) if run.plusargs is not None else 6.0
             return run, x, frames, errors, iterations
@@ -117,19 +133,25 @@ def curved_crossing(run, target, lo, hi):
     return inside[0] if len(inside) == 1 else None
 
 
-def load_points(path):
+def load_points(path, exclude=()):
+    names = []
     with open(path) as handle:
         for line in handle.read().splitlines()[1:]:
             name, x, frames, errors, _, iterations = line.split()
+            if name in exclude:
+                continue
             run = next(run for run in RUNS if run.name == name)
+            if name not in names:
+                names.append(name)
             x = float(x)
             run.done[x] = int(frames)
             run.errors[x] = int(errors)
             run.half_iterations[x] = 2.0 * float(iterations) * int(frames)
+    return names
 
 
-def simulate(model, jobs, scale):
-    work = make_jobs(model, scale)
+def simulate(model, jobs, scale, esd_args, selected, window=None):
+    work = make_jobs(model, scale, esd_args, selected, window)
     started = time.time()
     print(f"accuracy: {len(work)} jobs on {jobs} processes", flush=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -142,13 +164,18 @@ def simulate(model, jobs, scale):
     return len(work), (time.time() - started) / 60.0
 
 
-def analyse():
+def analyse(selected):
     """Report lines and the list of missed targets."""
     report = []
     missed = []
     cross = {}
     curved = {}
     for run in RUNS:
+        if run.name not in selected:
+            cross[run.name] = None
+            report.append(f"{run.label}: not run")
+            missed.append(f"{run.name} not run")
+            continue
         target = ENERGY_FER if run.name == "crc_stop" else ACCURACY_FER
         cross[run.name] = crossing(run, target)
         if cross[run.name] is None:
@@ -163,7 +190,7 @@ def analyse():
                       f"between {lo:.2f} and {hi:.2f} dB, {fit})")
 
     # GAPS
-    for name in ("log_map", "max_log"):
+    for name in ("log_map", "log_map_esd", "max_log"):
         if cross["float"] is None or cross[name] is None:
             continue
         gap = cross[name][0] - cross["float"][0]
@@ -172,11 +199,11 @@ def analyse():
         if curved.get(name) is not None and curved.get("float") is not None:
             fit = f", quadratic fit {curved[name] - curved['float']:.3f} dB"
         line = f"{name} gap {gap:.3f} dB (sigma {sigma:.3f} dB{fit})"
-        if name == "log_map":
+        if name in ("log_map", "log_map_esd"):
             verdict = "met" if gap <= ACCURACY_LIMIT_DB else "missed"
             line = f"accuracy: {line}, target {ACCURACY_LIMIT_DB} dB, {verdict}"
             if verdict == "missed":
-                missed.append("accuracy")
+                missed.append(f"accuracy of {name}")
         else:
             line += ", for information"
         report.append(line)
@@ -202,22 +229,45 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--scale", type=float, default=1.0, help="fraction of the frame counts")
     parser.add_argument("--points", help="analyse this point table instead of simulating")
+    parser.add_argument("--runs", default=",".join(run.name for run in RUNS),
+                        help="comma-separated runs to simulate")
+    parser.add_argument("--window", type=float, nargs=2, metavar=("LO", "HI"),
+                        help="simulate only the points from LO to HI dB")
+    parser.add_argument("--reuse", help="take the runs not simulated from this point table of an earlier run")
+    parser.add_argument("--esd-thresh", type=int, required=True, help="early-state-decision threshold")
+    parser.add_argument("--esd-start", type=int, required=True, help="first iteration with decisions")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
+    selected = args.runs.split(",")
+    unknown = [name for name in selected if name not in [run.name for run in RUNS]]
+    if unknown:
+        parser.error(f"unknown runs: {', '.join(unknown)}")
+    esd_args = [f"+FER_ESD_THRESH={args.esd_thresh}", f"+FER_ESD_START={args.esd_start}"]
 
     if args.points:
-        load_points(args.points)
+        selected = load_points(args.points)
         summary = f"points read from {args.points}"
     elif args.model:
-        count, minutes = simulate(args.model, args.jobs, args.scale)
-        frames = sum(sum(run.done.values()) for run in RUNS)
+        if args.reuse:
+            reused = [name for name in load_points(args.reuse, exclude=selected)]
+        count, minutes = simulate(args.model, args.jobs, args.scale, esd_args, selected, args.window)
+        for run in RUNS:
+            if run.name in selected:
+                run.es_n0 = [x for x in run.es_n0 if run.done[x] > 0]
+        frames = sum(sum(run.done.values()) for run in RUNS if run.name in selected)
+        if args.reuse:
+            selected = selected + reused
         summary = f"{count} jobs, {frames} frames, {minutes:.1f} min on {args.jobs} processes"
+        if args.reuse:
+            summary += f", {', '.join(reused)} taken from {args.reuse}"
     else:
         parser.error("either --model or --points is needed")
 
     # POINT TABLE
     lines = ["run es_n0_db frames errors fer mean_iterations"]
     for run in RUNS:
+        if run.name not in selected:
+            continue
         for x in run.es_n0:
             lines.append(f"{run.name} {x:.2f} {run.done[x]} {run.errors[x]} {run.fer(x):.5f} "
                          f"{run.mean_iterations(x):.3f}")
@@ -226,7 +276,8 @@ def main():
             handle.write("\n".join(lines) + "\n")
     print("\n".join(lines))
 
-    report, missed = analyse()
+    report, missed = analyse(selected)
+    report.append(f"early state decision: threshold {args.esd_thresh}, start iteration {args.esd_start}")
     report.append(summary)
     with open(os.path.join(args.out, "results.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")

@@ -143,8 +143,12 @@ def log_map(sys_llr, par_llr, apr, tail_llr):
     return ext.T
 
 
-def simulate(k, f1, f2, es_n0_db, frames, iterations, seed):
-    """Frame errors of one batch of random blocks at rate 1/3, BPSK over AWGN."""
+def simulate(k, f1, f2, es_n0_db, frames, iterations, seed, genie=False):
+    """Frame errors and half-iterations used of one batch of random blocks at rate 1/3.
+
+    With genie, a frame stops after the first half-iteration whose decisions
+    equal the sent bits, which no practical stop rule can beat.
+    """
     rng = np.random.default_rng(seed)
     pi = qpp(k, f1, f2)
     bits = rng.integers(0, 2, size=(frames, k))
@@ -162,12 +166,33 @@ def simulate(k, f1, f2, es_n0_db, frames, iterations, seed):
 
     apr = np.zeros((frames, k))
     inverse = np.argsort(pi)
-    for _ in range(iterations):
+    used = np.full(frames, 2 * iterations)
+    active = np.arange(frames)
+    for i in range(iterations):
         e1 = log_map(ls, lp1, apr, lt1)
+        if genie:
+            done = ((ls + apr + e1 < 0) == bits).all(axis=1)
+            used[active[done]] = 2 * i + 1
+            keep = ~done
+            active, bits, ls, lp1, lp2, lt1, lt2, apr, e1 = (
+                x[keep] for x in (active, bits, ls, lp1, lp2, lt1, lt2, apr, e1))
+            if not len(active):
+                break
         e2 = log_map(ls[:, pi], lp2, e1[:, pi], lt2)
         apr = e2[:, inverse]
-    decided = (ls + e1 + apr < 0).astype(np.int64)
-    return int((decided != bits).any(axis=1).sum())
+        if genie and i < iterations - 1:
+            done = ((ls + e1 + apr < 0) == bits).all(axis=1)
+            used[active[done]] = 2 * i + 2
+            keep = ~done
+            active, bits, ls, lp1, lp2, lt1, lt2, apr, e1 = (
+                x[keep] for x in (active, bits, ls, lp1, lp2, lt1, lt2, apr, e1))
+            if not len(active):
+                break
+    errors = 0
+    if len(active):
+        decided = (ls + e1 + apr < 0).astype(np.int64)
+        errors = int((decided != bits).any(axis=1).sum())
+    return errors, int(used.sum())
 
 
 def main():
@@ -180,19 +205,24 @@ def main():
     parser.add_argument("--batch", type=int, default=128)
     parser.add_argument("--iterations", type=int, default=6)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--genie", action="store_true",
+                        help="stop each frame at its first correct half-iteration")
     parser.add_argument("es_n0_db", type=float, nargs="+")
     args = parser.parse_args()
 
-    print("es_n0_db frames errors fer")
+    print("es_n0_db frames errors fer mean_iterations")
     for point, snr in enumerate(args.es_n0_db):
         errors = 0
+        half_iterations = 0
         done = 0
         while done < args.frames:
             batch = min(args.batch, args.frames - done)
-            errors += simulate(args.k, args.f1, args.f2, snr, batch, args.iterations,
-                               args.seed * 1000003 + point * 1009 + done)
+            batch_errors, batch_half = simulate(args.k, args.f1, args.f2, snr, batch, args.iterations,
+                                                args.seed * 1000003 + point * 1009 + done, args.genie)
+            errors += batch_errors
+            half_iterations += batch_half
             done += batch
-        print(f"{snr:.2f} {done} {errors} {errors / done:.4f}")
+        print(f"{snr:.2f} {done} {errors} {errors / done:.4f} {half_iterations / (2.0 * done):.3f}")
         sys.stdout.flush()
 
 

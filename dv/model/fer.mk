@@ -7,7 +7,7 @@ FER_ARGS ?= +FER_K=6144 +FER_FRAMES=100 +FER_ITER=6 +FER_START=-4.6 +FER_STEP=0.
 
 $(FER_DIR)/Vstn_fer: $(FER_SRCS) $(wildcard dv/model/*.svh)
 	@mkdir -p $(FER_DIR)
-	$(VERILATOR) $(VFLAGS_COMMON) --binary -j 0 -CFLAGS -O2 -Idv/model \
+	$(VERILATOR) $(VFLAGS_COMMON) --binary -j 2 -CFLAGS -O2 -Idv/model \
 	  --top-module stn_fer -Mdir $(FER_DIR) $(FER_SRCS)
 
 fer-model: $(FER_DIR)/Vstn_fer
