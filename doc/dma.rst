@@ -20,11 +20,11 @@ Streams
 array  stream       AXI ID buffer (beats)   client
 ====== ============ ====== ================ ============
 rd 0   channel LLR  0      64               stn_ratedm
-rd 1   soft buffer  1      64               (HARQ, later)
-rd 2   encoder in   4      16               (encoder, later)
+rd 1   soft buffer  1      64               stn_ratedm
+rd 2   encoder in   4      16               stn_enc
 wr 0   soft buffer  2      32               stn_ratedm
 wr 1   decoded bits 3      16               stn_sched
-wr 2   encoder out  5      16               (encoder, later)
+wr 2   encoder out  5      16               stn_enc
 ====== ============ ====== ================ ============
 
 The two large read buffers hold four full bursts each, so the LLR and

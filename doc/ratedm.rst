@@ -2,11 +2,11 @@ Rate recovery
 =============
 
 ``stn_ratedm`` turns the channel LLRs of one code block into the three decoder
-streams of a free LLR set in ``stn_llrmem`` and, when the job asks for it,
-writes the soft buffer back to memory. It walks the whole circular buffer once
-from ``k0``, wrapping at Ncb, in the order of the decoder note (section "Rate
-recovery"). This release handles first transmissions only, so the stored
-soft-buffer byte is zero and the soft-buffer read stream stays unused.
+streams of a free LLR set in ``stn_llrmem``. For a retransmission it adds each
+new LLR to the stored soft-buffer byte of its position, and when the job asks
+for it, it writes the combined soft buffer back to memory. It walks the whole
+circular buffer from ``k0``, wrapping at Ncb, in the order of the decoder note
+(section "Rate recovery"), and walks it again while channel bytes are left.
 
 The unit is split into these modules, in ``rtl/ratedm``:
 
@@ -16,6 +16,7 @@ module                      contents
 ``stn_ratedm_pkg``          widths, geometry types, column geometry function
 ``stn_ratedm``              job control, ``k0``, stream commands, errors
 ``stn_ratedm_ring``         byte ring between the LLR read stream and walk
+``stn_ratedm_sbread``       soft-buffer read commands and their byte ring
 ``stn_ratedm_walk``         column sequence and the four walk stages
 ``stn_ratedm_colbuf``       column buffers and their drain to the load ports
 ``stn_ratedm_sbpack``       soft-buffer beats for the two write commands
@@ -55,12 +56,12 @@ position is one of:
 * beyond Ncb: no byte, no soft-buffer byte, set value 0,
 * data: the next channel byte while any remain, else 0.
 
-The walk has four stages. A0 forms the group, A1 issues it once the ring holds
-its bytes and the soft-buffer packer has room, B gathers the bytes and forms
-the values, and C writes the column buffers, the tail registers and the
+The walk has four stages. A0 forms the group, A1 issues it once both rings
+hold its bytes and the soft-buffer packer has room, B gathers the bytes and
+forms the values, and C writes the column buffers, the tail registers and the
 packer. The value of a data position is the saturating sum of the stored byte
-and the new one, with the stored byte tied to zero, so HARQ combining adds a
-soft-buffer read in front of stage B and nothing else.
+and the new one. The stored byte is zero in the first walk of a first
+transmission.
 
 Channel bytes
 -------------
@@ -104,13 +105,50 @@ meet.
 
 Tail rows are at most one per column and stream. They go to twelve tail
 registers and leave on the tail port, one a cycle. All ``3K`` set positions
-and the twelve tails are written exactly once before ``o_done``.
+and the twelve tails are written exactly once in every walk.
+
+Stored soft buffer
+------------------
+
+A walk that combines reads the soft buffer with two commands on the
+soft-buffer read stream, ``[k0, Ncb)`` from ``base + k0`` and then ``[0, k0)``
+from ``base``, the second issued at the first one's done. The base is
+``sb_in_addr`` in the first walk of a HARQ job and ``sb_out_addr`` in every
+later walk. The bytes are saturated to [-31, 31] on entry into a ring of four
+memory words. Every position below Ncb takes one stored byte, nulls included,
+and the positions of a group that lie below Ncb always start at its lane 0,
+so the walk gathers them at the ring pointer plus the lane number. The second
+command starts in a new word, so the read pointer skips the rest of the last
+word of the first command. The ready toward the stream is a register, like
+that of the channel byte ring.
+
+Both read streams share the 8 bytes a cycle of the AXI4 read data. The DMA
+holds up to four bursts of each stream, so the bus stays busy while the walk
+takes up to 8 bytes a cycle from each ring.
+
+Repeated walks
+--------------
+
+A walk ends when its groups have left the pipeline, the column buffers and
+the tail port are drained, both read commands of a combining walk are done,
+and with ``sb_write`` both write commands have reported done. If channel
+bytes are left, the unit starts the next walk from ``k0`` with the same
+geometry, and that walk reads back ``sb_out_addr``. Every write response of
+the walk before has arrived by then, so the read sees the new values. A job
+that repeats must have ``sb_write`` set, which the dispatch check makes sure
+of, and an assertion checks it here.
+
+Every walk writes all ``3K`` set positions and the twelve tails once, so the
+set ends with the values of the last walk and the load makes ``3K WK`` set
+writes in ``WK`` walks. Writing the set in every walk costs nothing in time,
+because the reads limit a combining walk, and it saves a count of the non-null
+positions, which the unit would need to know which walk is the last.
 
 Soft buffer
 -----------
 
-With ``sb_write`` set, two write commands are issued: ``[k0, Ncb)`` at
-``sb_out_addr + k0`` once ``k0`` is known, and ``[0, k0)`` at ``sb_out_addr``
+With ``sb_write`` set, every walk issues two write commands: ``[k0, Ncb)`` at
+``sb_out_addr + k0`` once the walk starts, and ``[0, k0)`` at ``sb_out_addr``
 after the first one's done. The packer places each byte in the lane of its
 address and pushes whole words into an 8-entry FIFO, tagged with the command.
 A1 reserves FIFO entries for the beats a group will make. A group that ends a
@@ -121,22 +159,25 @@ set when the first write command is accepted.
 Completion and errors
 ---------------------
 
-``o_done`` pulses once the walk, the drain and the tail port are finished, the
-LLR read has reported done and, with ``sb_write``, the second write command
-has reported done, so every write response has arrived.
+``o_done`` pulses at the end of the walk that takes the last channel byte,
+once the LLR read has reported done. With ``sb_write`` every write response
+of the job has arrived by then.
 
 =============================== ===================== ===========================
-error                           status                other stream
+error                           status                other streams
 =============================== ===================== ===========================
-LLR read done with error        ``STATUS_AXI_LLR_RD`` a write command is aborted
-                                                      once it runs
-write done with error           ``STATUS_AXI_SB_WR``  the read is aborted if it
-                                                      has not finished
+LLR read done with error        ``STATUS_AXI_LLR_RD`` every running command is
+                                                      aborted
+soft-buffer read done with      ``STATUS_AXI_SB_RD``  every running command is
+error                                                 aborted
+write done with error           ``STATUS_AXI_SB_WR``  every running command is
+                                                      aborted
 =============================== ===================== ===========================
 
-Either error stops the walk, the drain and the tail port at once, and no new
-command is issued. ``o_done`` follows when both streams have reported done.
-The first error decides the status. The set is then partly written and the
+Any error stops the walk, the drain and the tail port at once, and no new
+command is issued. ``o_done`` follows when every stream has reported done.
+The first error decides the status, and errors of one cycle rank in the order
+of the table. The set is then partly written and the
 scheduler discards the job. A command that is waiting for its ready is held
 until it is accepted and then aborted.
 
@@ -147,50 +188,58 @@ first cycle after reset is served.
 Ports
 -----
 
-=========================== ===== ============================================
-port                        dir   meaning
-=========================== ===== ============================================
-``i_start``, ``i_desc``     in    start pulse and job, of which K, F, E, Ncb,
-                                  rv, ``sb_write``, ``llr_addr`` and
-                                  ``sb_out_addr`` are used
-``i_perm``                  in    32 x 5-bit column permutation, sampled at
-                                  the start pulse
-``o_busy``                  out   from the start pulse to the done pulse
-``o_done``, ``o_status``    out   done pulse, OK or the AXI stream error
-``o_sb_write_issued``       out   a soft-buffer write command was accepted
-``o_first_fetch``           out   pulse when the LLR read command is accepted
-``o_llr_*``, ``i_llr_*``    both  DMA read stream 0 (channel LLRs)
-``o_sb_*``, ``i_sb_*``      both  DMA write stream 0 (soft buffer)
-``o_ld1_*``, ``o_ld2_*``    out   per bank, word 1 (SYS or PAR1) and word 2
-                                  (PAR2) writes toward ``stn_llrmem``
-``o_tail_*``                out   tail writes, index ``4 * stream + (n - K)``
-=========================== ===== ============================================
+============================ ===== ============================================
+port                         dir   meaning
+============================ ===== ============================================
+``i_start``, ``i_desc``      in    start pulse and job, of which K, F, E, Ncb,
+                                   rv, ``harq``, ``sb_write``, ``llr_addr``,
+                                   ``sb_in_addr`` and ``sb_out_addr`` are used
+``i_perm``                   in    32 x 5-bit column permutation, sampled at
+                                   the start pulse
+``o_busy``                   out   from the start pulse to the done pulse
+``o_done``, ``o_status``     out   done pulse, OK or the AXI stream error
+``o_sb_write_issued``        out   a soft-buffer write command was accepted
+``o_first_fetch``            out   pulse when the LLR read command is accepted
+``o_llr_*``, ``i_llr_*``     both  DMA read stream 0 (channel LLRs)
+``o_sb_rd_*``, ``i_sb_rd_*`` both  DMA read stream 1 (stored soft buffer)
+``o_sb_*``, ``i_sb_*``       both  DMA write stream 0 (soft buffer)
+``o_ld1_*``, ``o_ld2_*``     out   per bank, word 1 (SYS or PAR1) and word 2
+                                   (PAR2) writes toward ``stn_llrmem``
+``o_tail_*``                 out   tail writes, index ``4 * stream + (n - K)``
+============================ ===== ============================================
 
 Results
 -------
 
-The load budget is a first transmission of K = 6,144, E = 18,444,
-Ncb = 18,528, rv 0 with ``sb_write``, counted from the start pulse to the done
-pulse.
+The load budgets are for K = 6,144, E = 18,444 and Ncb = 18,528 with
+``sb_write``. A first transmission at rv 0 is counted from the start pulse to
+the done pulse. A retransmission, which also reads the 18,528 stored bytes,
+is counted from the LLR read command (``o_first_fetch``) to the done pulse.
 
-=============================================== ===============
-run                                             cycles
-=============================================== ===============
-budget                                          3,200
-``stn_dma`` and a one-cycle AXI4 memory         3,146
-behavioural stream model                        3,145
-=============================================== ===============
+=============================================== ======== ===============
+run                                             budget   cycles
+=============================================== ======== ===============
+first transmission, ``stn_dma`` and AXI4 memory 3,200    3,146
+first transmission, behavioural stream model    3,200    3,145
+retransmission rv 0, ``stn_dma`` and memory     4,800    4,708
+retransmission rv 2, ``stn_dma`` and memory     4,800    4,684
+=============================================== ======== ===============
 
 The AXI4 memory answers in the cycle after each address and never holds a
 ready low. The behavioural model gives the first read beat 4 cycles after the
 command and the write done 20 cycles after the last beat.
 
-The systematic half is limited by the drain of four values a cycle (48 cycles
-a column) and the parity half by the 8 bytes a cycle of the read stream
-(49 cycles a column, 193 rows in groups of four). Yosys synthesis of the unit
-alone for SG13G2 gives 0.65 mm², more than half of it flops, of which the
-column buffers are 4,608 bits. Pre-layout timing at the slow corner
-(1.08 V, 125 C, no wire parasitics) meets 64 MHz with 4.9 ns of setup slack.
+A first transmission is limited by the drain of four values a cycle in the
+systematic half (48 cycles a column) and by the 8 bytes a cycle of the read
+stream in the parity half (49 cycles a column, 193 rows in groups of four). A
+retransmission reads 36,972 bytes through the one 64-bit read channel, which
+takes at least 4,622 cycles, so the retransmission budget leaves about 2% for
+set-up, the command change at the wrap and the last write responses.
+
+Yosys synthesis of the unit alone for SG13G2 gives 0.69 mm² and 7,640
+flip-flops, of which the column buffers are 4,608 bits. Pre-layout timing at
+the slow corner (1.08 V, 125 C, no wire parasitics) meets 64 MHz with 4.87 ns
+of setup slack, on a path from the ports.
 
 Verification
 ------------
@@ -199,34 +248,47 @@ Verification
 first build drives the unit with behavioural stream models (random ready and
 valid gaps, random latencies, an error on a chosen read beat or write beat)
 and runs on seeds 1 to 3. The second build puts ``stn_dma`` and a one-cycle
-AXI4 memory behind the unit and measures the budget. Expected set values, tails
-and soft-buffer bytes come from ``stn_rm_model::recover`` of the reference
-model. The testbench checks that every set position and tail is written
-exactly once, that no row at or above W is written, that the soft buffer holds
-the model's bytes and nothing around it changed, the command counts, the
-aborts after an error, and that done comes only after both streams are done.
+AXI4 memory behind the unit and measures the budgets. The expected set values,
+tails and soft-buffer bytes are computed in the testbench from the decoder
+note, walk by walk, and ``stn_rm_model::recover`` of the reference model must
+give the same values for every job.
 
-=============================================== ============================
-case                                            checks per seed
-=============================================== ============================
-budget, K = 6,144 (fails above 3,200 cycles)    2
-every rv at K = 40, 512, 1,056, 3,200, 6,144    20
-filler, firmware permutations                   4
-Ncb below KW, with and without filler           6
-E below the non-null count, E = 1               4
-byte addresses not word aligned                 8
-random K, F, E, Ncb, rv, ``sb_write``           40
-LLR read error (beat 0 and part-way)            3
-LLR read error in each cycle of the set-up      24
-soft-buffer write error (either command)        3
-reset mid-job, quiet outputs, a start after it  3
-through ``stn_dma``: budget, rv 1 to 3, K = 40  6
-=============================================== ============================
+The testbench checks that every set position and tail is written exactly once
+per walk, that no row at or above W is written, that SB_OUT holds the expected
+bytes, that a separate SB_IN and the bytes around both buffers are unchanged,
+and the command counts and addresses. It also checks that every read-back is
+issued after all write commands of the walk before have finished, the aborts
+after an error, and that done comes only after every stream is done.
 
-All 117 checks pass on each of seeds 1 to 3, the ``stn_dma`` build passes its
-6, and seeds 4 to 40 were run once without a failure. The checks were shown to
-fail on a sample of one-line faults (filler value, tail index, head lane,
-beyond compare, abort, status, reclaim lead, ring ready, group size, parity-2
-wrap row, double-beat wait). The reference model and the unit
-agreed on every job. Coverage and formal runs have not been made for this
-unit.
+=========================================================== =================
+case                                                        checks per seed
+=========================================================== =================
+saturating sum over every pair of LLRs                      1
+budget, K = 6,144 (fails above 3,200 cycles)                2
+every rv at K = 40, 512, 1,056, 3,200, 6,144                20
+filler, firmware permutations                               4
+Ncb below KW, with and without filler                       6
+E below the non-null count, E = 1                           4
+byte addresses not word aligned                             8
+random K, F, E, Ncb, rv, ``sb_write``                       40
+HARQ in rv order 0, 2, 3, 1, saturating, one in place       15
+random HARQ, SB_IN equal to SB_OUT or not, any ``sb_write`` 30
+E of N, N + 1, 2N (N non-null) and up to 300 Ncb, HARQ      21
+LLR read error (beat 0 and part-way)                        3
+LLR read error in each cycle of the set-up                  24
+soft-buffer write error (either command)                    3
+soft-buffer write error in a second walk                    2
+soft-buffer read error, first walk and read-back            6
+reset mid-job and mid-repetition, a start after it          4
+through ``stn_dma``: budgets, rv, HARQ, repetition          13 (second build)
+=========================================================== =================
+
+All 193 checks pass on each of seeds 1 to 3 and the ``stn_dma`` build passes
+its 13, and seeds 4 to 30 were run once without a failure. The checks were
+shown to fail on a sample of one-line faults of the first-transmission path
+(filler value, tail index, head lane, beyond compare, abort, status, reclaim
+lead, ring ready, group size, parity-2 wrap row, double-beat wait) and of the
+combining path (stored byte forced to zero, read-back from SB_IN, no skip to
+the second read command, read error reported as a write error, next walk
+before the write responses). Coverage and formal runs have not been made for
+this unit.

@@ -1,4 +1,4 @@
-// Rate recovery of first transmissions into an LLR set, with soft-buffer write-back.
+// Rate recovery with HARQ combining into an LLR set, with soft-buffer write-back.
 module stn_ratedm
   import stn_pkg::*;
   import stn_ratedm_pkg::*;
@@ -9,7 +9,7 @@ module stn_ratedm
     // JOB
     input  logic                                    i_start,
     // verilator lint_off UNUSEDSIGNAL
-    // Decoder and HARQ fields of the descriptor belong to other units
+    // Decoder fields of the descriptor belong to other units
     input  desc_t                                   i_desc,
     // verilator lint_on UNUSEDSIGNAL
     input  logic    [SUBBLOCK_COLS-1:0][PERM_W-1:0] i_perm,
@@ -31,6 +31,18 @@ module stn_ratedm
     input  logic                   i_llr_done,
     input  logic                   i_llr_err,
     output logic                   o_llr_abort,
+
+    // SOFT-BUFFER READ STREAM
+    output logic                   o_sb_rd_cmd_valid,
+    input  logic                   i_sb_rd_cmd_ready,
+    output logic [ AXI_ADDR_W-1:0] o_sb_rd_cmd_addr,
+    output logic [DMA_BYTES_W-1:0] o_sb_rd_cmd_bytes,
+    input  logic                   i_sb_rd_valid,
+    output logic                   o_sb_rd_ready,
+    input  logic [ AXI_DATA_W-1:0] i_sb_rd_data,
+    input  logic                   i_sb_rd_done,
+    input  logic                   i_sb_rd_err,
+    output logic                   o_sb_rd_abort,
 
     // SOFT-BUFFER WRITE STREAM
     output logic                   o_sb_cmd_valid,
@@ -80,6 +92,7 @@ module stn_ratedm
   logic sb_write_r;
   logic [AXI_ADDR_W-1:0] llr_addr_r;
   logic [AXI_ADDR_W-1:0] sb_addr_r;
+  logic [AXI_ADDR_W-1:0] sb_in_addr_r;
   logic [SUBBLOCK_COLS-1:0][PERM_W-1:0] perm_r;
 
   // GEOMETRY
@@ -116,6 +129,11 @@ module stn_ratedm
   logic sb_complete_r;
   logic sb_abort_sent_r;
   logic sb_issued_r;
+  logic [AXI_ADDR_W-1:0] sb_rd_base;
+  logic sb_rd_complete;
+  logic sb_rd_idle;
+  logic first_walk_r;
+  logic sb_read_r;  // this walk combines with a stored soft buffer
   logic stop_r;
   status_e error_r;
   logic done_r;
@@ -124,7 +142,11 @@ module stn_ratedm
   logic llr_accept;
   logic sb_accept;
   logic llr_error;
+  logic sb_rd_error;
   logic sb_error;
+  logic stream_error;
+  logic walk_complete;
+  logic next_walk;
   logic complete_ok;
   logic complete_error;
 
@@ -148,6 +170,12 @@ module stn_ratedm
   llr_t [GROUP_LANES-1:0] sb_bytes;
   logic sb_bytes_end;
   logic sb_empty;
+  logic [RING_PTR_W:0] stored_avail;
+  logic [RING_PTR_W-1:0] stored_read_ptr;
+  logic stored_consume;
+  logic [LANE_COUNT_W-1:0] stored_consume_count;
+  logic [RING_PTR_W-1:0] stored_gather_ptr;
+  llr_t [GROUP_LANES-1:0] stored_bytes;
   logic [1:0] buf_free;
   logic claim;
   logic claim_buffer;
@@ -202,13 +230,19 @@ module stn_ratedm
   assign llr_accept = o_llr_cmd_valid && i_llr_cmd_ready;
   assign sb_accept = o_sb_cmd_valid && i_sb_cmd_ready;
   assign llr_error = i_llr_done && i_llr_err;
+  assign sb_rd_error = i_sb_rd_done && i_sb_rd_err;
   assign sb_error = i_sb_done && i_sb_err;
+  assign stream_error = llr_error || sb_rd_error || sb_error;
   assign walk_init = state_r == ST_INIT;
 
-  assign complete_ok = (state_r == ST_RUN) && walk_finished && colbuf_idle && tail_idle &&
-      llr_done_r && (!sb_write_r || sb_complete_r) && sb_empty;
+  // A walk ends when its set values, its stored bytes and its write responses are all in. Channel
+  // bytes left over start the next walk, which reads back what this one wrote.
+  assign walk_complete = (state_r == ST_RUN) && walk_finished && colbuf_idle && tail_idle &&
+      (!sb_write_r || sb_complete_r) && sb_empty && (!sb_read_r || sb_rd_complete);
+  assign next_walk = walk_complete && (ring_left != '0);
+  assign complete_ok = walk_complete && (ring_left == '0) && llr_done_r;
   assign complete_error = (state_r == ST_STOP) && llr_done_r && !llr_cmd_valid_r &&
-      !sb_cmd_valid_r && !sb_live_r && sb_empty;
+      !sb_cmd_valid_r && !sb_live_r && sb_empty && sb_rd_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -243,6 +277,8 @@ module stn_ratedm
             state_r  <= ST_IDLE;
             done_r   <= 1'b1;
             status_r <= STATUS_OK;
+          end else if (next_walk) begin
+            state_r <= ST_INIT;
           end
         end
         ST_STOP: begin
@@ -257,7 +293,7 @@ module stn_ratedm
         end
       endcase
       // An error ends the walk wherever it is
-      if (!stop_r && (llr_error || sb_error) && (state_r != ST_IDLE)) begin
+      if (!stop_r && stream_error && (state_r != ST_IDLE)) begin
         state_r <= ST_STOP;
       end
     end
@@ -266,15 +302,16 @@ module stn_ratedm
   // JOB REGISTERS
   always_ff @(posedge i_clk) begin
     if ((state_r == ST_IDLE) && i_start) begin
-      k_r        <= i_desc.k;
-      f_r        <= i_desc.f;
-      e_r        <= i_desc.e;
-      ncb_r      <= i_desc.ncb;
-      rv_r       <= i_desc.rv;
-      sb_write_r <= i_desc.sb_write;
-      llr_addr_r <= i_desc.llr_addr;
-      sb_addr_r  <= i_desc.sb_out_addr;
-      perm_r     <= i_perm;
+      k_r          <= i_desc.k;
+      f_r          <= i_desc.f;
+      e_r          <= i_desc.e;
+      ncb_r        <= i_desc.ncb;
+      rv_r         <= i_desc.rv;
+      sb_write_r   <= i_desc.sb_write;
+      llr_addr_r   <= i_desc.llr_addr;
+      sb_addr_r    <= i_desc.sb_out_addr;
+      sb_in_addr_r <= i_desc.sb_in_addr;
+      perm_r       <= i_perm;
     end
     if (state_r == ST_GEOM) begin
       rows_r      <= rows;
@@ -346,9 +383,10 @@ module stn_ratedm
       sb_abort_sent_r <= 1'b0;
       sb_issued_r     <= 1'b0;
     end else begin
-      if (walk_init && sb_write_r && !stop_r && !llr_error) begin
+      if (walk_init && sb_write_r && !stop_r && !stream_error) begin
         sb_cmd_valid_r <= 1'b1;
         sb_command_r   <= 1'b0;
+        sb_complete_r  <= 1'b0;
       end
       if (sb_accept) begin
         sb_cmd_valid_r  <= 1'b0;
@@ -358,7 +396,7 @@ module stn_ratedm
       end
       if (i_sb_done) begin
         sb_live_r <= 1'b0;
-        if (!i_sb_err && !stop_r && !llr_error) begin
+        if (!i_sb_err && !stop_r && !stream_error) begin
           if (sb_command_r) begin
             sb_complete_r <= 1'b1;
           end else begin
@@ -389,6 +427,23 @@ module stn_ratedm
   assign o_sb_abort = i_rst_n && stop_r && sb_live_r && !sb_abort_sent_r && !i_sb_done;
   assign o_sb_write_issued = sb_issued_r;
 
+  // WALKS
+  // The first walk of a HARQ job reads SB_IN, and every later walk reads back SB_OUT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_walk_r <= 1'b1;
+      sb_read_r    <= 1'b0;
+    end else if ((state_r == ST_IDLE) && i_start) begin
+      first_walk_r <= 1'b1;
+      sb_read_r    <= i_desc.harq;
+    end else if (next_walk) begin
+      first_walk_r <= 1'b0;
+      sb_read_r    <= 1'b1;
+    end
+  end
+
+  assign sb_rd_base = first_walk_r ? sb_in_addr_r : sb_addr_r;
+
   // ERRORS
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -401,6 +456,9 @@ module stn_ratedm
       if (llr_error) begin
         stop_r  <= 1'b1;
         error_r <= STATUS_AXI_LLR_RD;
+      end else if (sb_rd_error) begin
+        stop_r  <= 1'b1;
+        error_r <= STATUS_AXI_SB_RD;
       end else if (sb_error) begin
         stop_r  <= 1'b1;
         error_r <= STATUS_AXI_SB_WR;
@@ -420,7 +478,7 @@ module stn_ratedm
       .i_offset       (i_desc.llr_addr[WORD_OFFSET_W-1:0]),
       .i_total        (i_desc.e),
       .i_active       (o_busy),
-      .i_discard      (stop_r || ((state_r == ST_RUN) && walk_finished)),
+      .i_discard      (stop_r || ((state_r == ST_RUN) && walk_finished && (ring_left == '0))),
       .i_beat_valid   (i_llr_valid),
       .o_beat_ready   (o_llr_ready),
       .i_beat_data    (i_llr_data),
@@ -435,50 +493,90 @@ module stn_ratedm
       .o_gather       (gather_bytes)
   );
 
-  // WALK
-  stn_ratedm_walk u_walk (
+  // STORED SOFT-BUFFER BYTES
+  stn_ratedm_sbread u_sbread (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_clear        ((state_r == ST_IDLE) && i_start),
-      .i_init         (walk_init),
-      .i_start_col    (start_col_r),
-      .i_first_left   (ncb_r - k0_r),
+      .i_setup        (walk_init),
+      .i_enable       (sb_read_r),
+      .i_base         (sb_rd_base),
+      .i_k0           (k0_r),
       .i_ncb          (ncb_r),
-      .i_rows         (rows_r),
-      .i_job          (job_geom_r),
-      .i_perm         (perm_r),
+      .i_active       (o_busy),
       .i_stop         (stop_r),
-      .o_finished     (walk_finished),
-      .i_avail        (ring_avail),
-      .i_left         (ring_left),
-      .i_read_ptr     (ring_read_ptr),
-      .o_consume      (ring_consume),
-      .o_consume_count(ring_consume_count),
-      .o_gather_ptr   (gather_ptr),
-      .o_gather_rank  (gather_rank),
-      .i_gather       (gather_bytes),
-      .o_issue_count  (issue_count),
-      .i_issue_ok     (issue_ok),
-      .i_issue_end    (issue_end),
-      .o_issue        (issue),
-      .o_sb_valid     (sb_bytes_valid),
-      .o_sb_count     (sb_bytes_count),
-      .o_sb_bytes     (sb_bytes),
-      .o_sb_end       (sb_bytes_end),
-      .i_buf_free     (buf_free),
-      .o_claim        (claim),
-      .o_claim_buffer (claim_buffer),
-      .o_claim_parity (claim_parity),
-      .o_claim_a      (claim_a),
-      .o_claim_b      (claim_b),
-      .o_cb_wr        (cb_wr),
-      .o_cb_addr      (cb_addr),
-      .o_cb_data      (cb_data),
-      .o_filled       (filled),
-      .o_filled_buffer(filled_buffer),
-      .o_tail_wr      (tail_wr),
-      .o_tail_idx     (tail_idx),
-      .o_tail_value   (tail_value)
+      .i_hold         (stream_error),
+      .o_complete     (sb_rd_complete),
+      .o_idle         (sb_rd_idle),
+      .o_cmd_valid    (o_sb_rd_cmd_valid),
+      .i_cmd_ready    (i_sb_rd_cmd_ready),
+      .o_cmd_addr     (o_sb_rd_cmd_addr),
+      .o_cmd_bytes    (o_sb_rd_cmd_bytes),
+      .i_beat_valid   (i_sb_rd_valid),
+      .o_beat_ready   (o_sb_rd_ready),
+      .i_beat_data    (i_sb_rd_data),
+      .i_done         (i_sb_rd_done),
+      .i_err          (i_sb_rd_err),
+      .o_abort        (o_sb_rd_abort),
+      .o_avail        (stored_avail),
+      .o_read_ptr     (stored_read_ptr),
+      .i_consume      (stored_consume),
+      .i_consume_count(stored_consume_count),
+      .i_gather_ptr   (stored_gather_ptr),
+      .o_gather       (stored_bytes)
+  );
+
+  // WALK
+  stn_ratedm_walk u_walk (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_clear           ((state_r == ST_IDLE) && i_start),
+      .i_init            (walk_init),
+      .i_start_col       (start_col_r),
+      .i_first_left      (ncb_r - k0_r),
+      .i_ncb             (ncb_r),
+      .i_rows            (rows_r),
+      .i_job             (job_geom_r),
+      .i_perm            (perm_r),
+      .i_stop            (stop_r),
+      .o_finished        (walk_finished),
+      .i_avail           (ring_avail),
+      .i_left            (ring_left),
+      .i_read_ptr        (ring_read_ptr),
+      .o_consume         (ring_consume),
+      .o_consume_count   (ring_consume_count),
+      .o_gather_ptr      (gather_ptr),
+      .o_gather_rank     (gather_rank),
+      .i_gather          (gather_bytes),
+      .i_sb_read         (sb_read_r),
+      .i_sb_avail        (stored_avail),
+      .i_sb_read_ptr     (stored_read_ptr),
+      .o_sb_consume      (stored_consume),
+      .o_sb_consume_count(stored_consume_count),
+      .o_sb_gather_ptr   (stored_gather_ptr),
+      .i_sb_gather       (stored_bytes),
+      .o_issue_count     (issue_count),
+      .i_issue_ok        (issue_ok),
+      .i_issue_end       (issue_end),
+      .o_issue           (issue),
+      .o_sb_valid        (sb_bytes_valid),
+      .o_sb_count        (sb_bytes_count),
+      .o_sb_bytes        (sb_bytes),
+      .o_sb_end          (sb_bytes_end),
+      .i_buf_free        (buf_free),
+      .o_claim           (claim),
+      .o_claim_buffer    (claim_buffer),
+      .o_claim_parity    (claim_parity),
+      .o_claim_a         (claim_a),
+      .o_claim_b         (claim_b),
+      .o_cb_wr           (cb_wr),
+      .o_cb_addr         (cb_addr),
+      .o_cb_data         (cb_data),
+      .o_filled          (filled),
+      .o_filled_buffer   (filled_buffer),
+      .o_tail_wr         (tail_wr),
+      .o_tail_idx        (tail_idx),
+      .o_tail_value      (tail_value)
   );
 
   // SOFT-BUFFER BEATS
@@ -585,10 +683,18 @@ module stn_ratedm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!o_llr_abort || llr_live_r) && (!o_sb_abort || sb_live_r));
 
+  // A repeated walk reads back the soft-buffer output, so it needs one
+  a_repeat_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !next_walk || sb_write_r);
+
+  // The read-back of a walk starts after every write response of the walk before
+  a_read_back_after_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !next_walk || sb_complete_r);
+
   a_k0_below_ncb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !walk_init || (k0_r < ncb_r));
 
-  // Every position of the set is written exactly once, and the soft buffer gets Ncb bytes
+  // Every walk writes each position of the set exactly once and gives the soft buffer Ncb bytes
   logic [2:0][K_MAX-1:0] written_r;
   logic [TAIL_VALUES-1:0] tail_written_r;
   logic [CB_W:0] sb_bytes_sent_r;
@@ -597,7 +703,7 @@ module stn_ratedm
   assign segment = k_r >> 2;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || ((state_r == ST_IDLE) && i_start)) begin
+    if (!i_rst_n || ((state_r == ST_IDLE) && i_start) || walk_init) begin
       // The 18,432-bit check map is wider than the replication limit of lint
       // verilator lint_off WIDTHCONCAT
       written_r       <= '0;

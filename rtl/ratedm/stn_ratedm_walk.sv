@@ -28,6 +28,15 @@ module stn_ratedm_walk
     output logic [ GROUP_LANES-1:0][LANE_IDX_W-1:0] o_gather_rank,
     input  llr_t [ GROUP_LANES-1:0]                 i_gather,
 
+    // STORED SOFT-BUFFER BYTES
+    input  logic                    i_sb_read,           // this walk combines stored bytes
+    input  logic [    RING_PTR_W:0] i_sb_avail,
+    input  logic [  RING_PTR_W-1:0] i_sb_read_ptr,
+    output logic                    o_sb_consume,
+    output logic [LANE_COUNT_W-1:0] o_sb_consume_count,
+    output logic [  RING_PTR_W-1:0] o_sb_gather_ptr,
+    input  llr_t [ GROUP_LANES-1:0] i_sb_gather,
+
     // SOFT-BUFFER BYTES
     output logic [LANE_COUNT_W-1:0] o_issue_count,
     input  logic                    i_issue_ok,
@@ -75,6 +84,7 @@ module stn_ratedm_walk
     group_t                 group;
     logic [GROUP_LANES-1:0] take;
     logic [RING_PTR_W-1:0]  ptr;
+    logic [RING_PTR_W-1:0]  sb_ptr;
     logic                   sb_end;
   } issued_t;
 
@@ -117,6 +127,7 @@ module stn_ratedm_walk
   logic group_valid_r;
   logic [LANE_COUNT_W-1:0] take_count;
   logic [GROUP_LANES-1:0] take;
+  logic stored_ok;
   logic a1_issue;
 
   // VALUES (B)
@@ -344,11 +355,14 @@ module stn_ratedm_walk
   end
 
   assign o_issue_count = group_r.sb_count;
+  assign stored_ok = !i_sb_read || ((RING_PTR_W + 1)'(group_r.sb_count) <= i_sb_avail);
   assign a1_issue = group_valid_r && (state_r == WALK_RUN) && !i_stop &&
-      (CB_W'(take_count) <= i_avail) && i_issue_ok;
+      (CB_W'(take_count) <= i_avail) && stored_ok && i_issue_ok;
   assign o_issue = a1_issue;
   assign o_consume = a1_issue;
   assign o_consume_count = take_count;
+  assign o_sb_consume = a1_issue && i_sb_read && (group_r.sb_count != '0);
+  assign o_sb_consume_count = group_r.sb_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -375,6 +389,7 @@ module stn_ratedm_walk
       issued_r.group  <= group_r;
       issued_r.take   <= take;
       issued_r.ptr    <= i_read_ptr;
+      issued_r.sb_ptr <= i_sb_read_ptr;
       issued_r.sb_end <= i_issue_end;
     end
   end
@@ -383,8 +398,15 @@ module stn_ratedm_walk
   assign o_gather_ptr = issued_r.ptr;
   assign o_gather_rank = issued_r.group.rank;
 
-  // The stored soft-buffer byte of a retransmission joins here. A first transmission adds zero.
-  assign stored = '0;
+  // Stored bytes cover the lanes below Ncb, which start at lane 0 of the group
+  assign o_sb_gather_ptr = issued_r.sb_ptr;
+
+  always_comb begin
+    for (int unsigned k = 0; k < GROUP_LANES; k++) begin
+      stored[k] = (i_sb_read && (LANE_COUNT_W'(k) < issued_r.group.sb_count)) ? i_sb_gather[k] :
+          llr_t'(0);
+    end
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < GROUP_LANES; k++) begin
@@ -520,9 +542,6 @@ module stn_ratedm_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       a0_fire && ((place_a.place == PLACE_TAIL) ||
       (geom_r.parity && (place_b.place == PLACE_TAIL))) |-> (rows_taken == ROWS_W'(1)));
-
-  a_consumed_all :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_finished || (i_left == '0));
 `endif
 
 endmodule

@@ -6,8 +6,10 @@ module tb_stn_ratedm;
 
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned BUDGET_CYCLES = 3200;
+  localparam int unsigned HARQ_BUDGET_CYCLES = 4800;
   localparam int unsigned LLR_BASE = 32'h0001_0000;
   localparam int unsigned SB_BASE = 32'h0100_0000;
+  localparam int unsigned SB_IN_BASE = 32'h0200_0000;
   localparam int unsigned GUARD = 16;  // bytes checked untouched around the soft buffer
   localparam byte GUARD_VALUE = 8'h5A;
   localparam int STANDARD_PERM[32] = '{
@@ -22,8 +24,10 @@ module tb_stn_ratedm;
     int write_latency;    // cycles from the last write beat to done
     int read_err_beat;    // beat that returns an error, -1 for none
     int read_err_delay;   // cycles from that beat to done, -1 for random
-    int write_err_cmd;    // command (0 or 1) that gets an error response, -1 for none
+    int write_err_cmd;    // write command of the job that gets an error response, -1 for none
     int write_err_beat;   // beat of that command after which the error is seen
+    int stored_err_cmd;   // soft-buffer read command of the job that fails, -1 for none
+    int stored_err_beat;  // beat of that command that returns the error
   } stream_cfg_t;
 
   typedef struct {
@@ -35,8 +39,11 @@ module tb_stn_ratedm;
     int rv;
     int perm[32];
     bit sb_write;
+    bit harq;
+    bit loud;             // channel bytes of large magnitude, so sums saturate often
     int unsigned llr_addr;
     int unsigned sb_addr;
+    int unsigned sb_in_addr;
     stream_cfg_t streams;
   } job_cfg_t;
 
@@ -63,6 +70,17 @@ module tb_stn_ratedm;
   logic llr_done;
   logic llr_err;
   logic llr_abort;
+  logic sbr_cmd_valid;
+  logic sbr_cmd_ready;
+  logic [AXI_ADDR_W-1:0] sbr_cmd_addr;
+  logic [DMA_BYTES_W-1:0] sbr_cmd_bytes;
+  logic sbr_valid;
+  logic sbr_ready;
+  logic [AXI_DATA_W-1:0] sbr_data;
+  logic sbr_last;
+  logic sbr_done;
+  logic sbr_err;
+  logic sbr_abort;
   logic sb_cmd_valid;
   logic sb_cmd_ready;
   logic [AXI_ADDR_W-1:0] sb_cmd_addr;
@@ -106,6 +124,16 @@ module tb_stn_ratedm;
       .i_llr_done       (llr_done),
       .i_llr_err        (llr_err),
       .o_llr_abort      (llr_abort),
+      .o_sb_rd_cmd_valid(sbr_cmd_valid),
+      .i_sb_rd_cmd_ready(sbr_cmd_ready),
+      .o_sb_rd_cmd_addr (sbr_cmd_addr),
+      .o_sb_rd_cmd_bytes(sbr_cmd_bytes),
+      .i_sb_rd_valid    (sbr_valid),
+      .o_sb_rd_ready    (sbr_ready),
+      .i_sb_rd_data     (sbr_data),
+      .i_sb_rd_done     (sbr_done),
+      .i_sb_rd_err      (sbr_err),
+      .o_sb_rd_abort    (sbr_abort),
       .o_sb_cmd_valid   (sb_cmd_valid),
       .i_sb_cmd_ready   (sb_cmd_ready),
       .o_sb_cmd_addr    (sb_cmd_addr),
@@ -153,14 +181,26 @@ module tb_stn_ratedm;
   int llr_commands;
   int llr_aborts;
   int sb_aborts;
+  int sbr_aborts;
+  int sbr_commands;
+  int sbr_commands_done;
+  int unsigned sbr_cmd_addrs[$];
+  int sbr_writes_done_at_cmd[$];  // finished write commands when each read command was taken
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (llr_abort) llr_aborts++;
       if (sb_abort) sb_aborts++;
+      if (sbr_abort) sbr_aborts++;
       if (sb_done && !sb_err) sb_commands_done++;
+      if (sbr_done && !sbr_err) sbr_commands_done++;
       if (sb_cmd_valid && sb_cmd_ready) sb_commands++;
       if (llr_cmd_valid && llr_cmd_ready) llr_commands++;
+      if (sbr_cmd_valid && sbr_cmd_ready) begin
+        sbr_commands++;
+        sbr_cmd_addrs.push_back(sbr_cmd_addr);
+        sbr_writes_done_at_cmd.push_back(sb_commands_done);
+      end
     end
   end
 
@@ -245,6 +285,89 @@ module tb_stn_ratedm;
           end
         end
         default: rd_state <= RD_IDLE;
+      endcase
+    end
+  end
+
+  // SOFT-BUFFER READ STREAM MODEL
+  rd_state_e srd_state;
+  int unsigned srd_word;
+  int srd_beat;
+  int srd_beats;
+  int srd_wait;
+  int srd_command;  // commands accepted in this job, counted from 0
+  int srd_aborts;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      srd_state <= RD_IDLE;
+      sbr_cmd_ready <= 1'b0;
+      sbr_valid <= 1'b0;
+      sbr_last <= 1'b0;
+      sbr_done <= 1'b0;
+      sbr_err <= 1'b0;
+    end else begin
+      sbr_done <= 1'b0;
+      sbr_err <= 1'b0;
+      case (srd_state)
+        RD_IDLE: begin
+          sbr_valid <= 1'b0;
+          if (sbr_cmd_valid && sbr_cmd_ready) begin
+            sbr_cmd_ready <= 1'b0;
+            srd_word = sbr_cmd_addr & ~32'd7;
+            srd_beats = ((sbr_cmd_addr % 8) + sbr_cmd_bytes + 7) / 8;
+            srd_beat = 0;
+            srd_wait = cfg.read_latency;
+            srd_state <= RD_RUN;
+          end else begin
+            sbr_cmd_ready <= chance(cfg.ready_pct);
+          end
+        end
+        RD_RUN: begin
+          if (sbr_abort) begin
+            srd_aborts++;
+            sbr_valid <= 1'b0;
+            srd_wait = 2 + $urandom_range(6);
+            srd_state <= RD_FAIL;
+          end else begin
+            if (sbr_valid && sbr_ready) begin
+              srd_beat++;
+              srd_word += 8;
+            end
+            if (srd_beat == srd_beats) begin
+              sbr_valid <= 1'b0;
+              sbr_done <= 1'b1;
+              srd_command++;
+              srd_state <= RD_IDLE;
+            end else if (srd_command == cfg.stored_err_cmd && srd_beat == cfg.stored_err_beat) begin
+              sbr_valid <= 1'b0;
+              srd_wait = 1 + $urandom_range(8);
+              srd_state <= RD_FAIL;
+            end else if (!(sbr_valid && !sbr_ready)) begin
+              if (srd_wait > 0) begin
+                srd_wait--;
+                sbr_valid <= 1'b0;
+              end else if (chance(cfg.valid_pct)) begin
+                sbr_valid <= 1'b1;
+                for (int i = 0; i < 8; i++) sbr_data[8*i+:8] <= mem_read(srd_word + i);
+                sbr_last <= srd_beat == srd_beats - 1;
+              end else begin
+                sbr_valid <= 1'b0;
+              end
+            end
+          end
+        end
+        RD_FAIL: begin
+          if (srd_wait > 0) begin
+            srd_wait--;
+          end else begin
+            sbr_done <= 1'b1;
+            sbr_err <= srd_aborts == 0;
+            srd_command++;
+            srd_state <= RD_IDLE;
+          end
+        end
+        default: srd_state <= RD_IDLE;
       endcase
     end
   end
@@ -348,13 +471,20 @@ module tb_stn_ratedm;
   int rd_left_at_error;
   bit wr_live_at_error;
 
+  bit stored_live_at_error;
+
   always @(posedge clk) begin
     if (rst_n && sb_done && sb_err) rd_left_at_error = (rd_state == RD_RUN) ? rd_beats - rd_beat : 0;
     if (rst_n && llr_done && llr_err) wr_live_at_error = (wr_state == WR_RUN) || sb_cmd_valid;
+    if (rst_n && sbr_done && sbr_err) begin
+      rd_left_at_error = (rd_state == RD_RUN) ? rd_beats - rd_beat : 0;
+      wr_live_at_error = (wr_state == WR_RUN) || sb_cmd_valid;
+    end
+    if (rst_n && ((llr_done && llr_err) || (sb_done && sb_err))) stored_live_at_error = (srd_state == RD_RUN) && (srd_beats - srd_beat > 8);
   end
 
   function automatic bit streams_idle();
-    return rd_state == RD_IDLE && wr_state == WR_IDLE;
+    return rd_state == RD_IDLE && wr_state == WR_IDLE && srd_state == RD_IDLE;
   endfunction
 
 `else
@@ -397,17 +527,17 @@ module tb_stn_ratedm;
   stn_dma u_dma (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
-      .i_rd_cmd_valid({2'b00, llr_cmd_valid}),
+      .i_rd_cmd_valid({1'b0, sbr_cmd_valid, llr_cmd_valid}),
       .o_rd_cmd_ready(rd_cmd_ready),
-      .i_rd_cmd_addr ({64'd0, llr_cmd_addr}),
-      .i_rd_cmd_bytes({32'd0, llr_cmd_bytes}),
+      .i_rd_cmd_addr ({32'd0, sbr_cmd_addr, llr_cmd_addr}),
+      .i_rd_cmd_bytes({16'd0, sbr_cmd_bytes, llr_cmd_bytes}),
       .o_rd_valid    (rd_valid),
-      .i_rd_ready    ({2'b00, llr_ready}),
+      .i_rd_ready    ({1'b0, sbr_ready, llr_ready}),
       .o_rd_data     (rd_data),
       .o_rd_last     (rd_last),
       .o_rd_done     (rd_done),
       .o_rd_err      (rd_err),
-      .i_rd_abort    ({2'b00, llr_abort}),
+      .i_rd_abort    ({1'b0, sbr_abort, llr_abort}),
       .i_wr_cmd_valid({2'b00, sb_cmd_valid}),
       .o_wr_cmd_ready(wr_cmd_ready),
       .i_wr_cmd_addr ({64'd0, sb_cmd_addr}),
@@ -459,6 +589,12 @@ module tb_stn_ratedm;
   assign llr_last = rd_last[0];
   assign llr_done = rd_done[0];
   assign llr_err = rd_err[0];
+  assign sbr_cmd_ready = rd_cmd_ready[1];
+  assign sbr_valid = rd_valid[1];
+  assign sbr_data = rd_data[1];
+  assign sbr_last = rd_last[1];
+  assign sbr_done = rd_done[1];
+  assign sbr_err = rd_err[1];
   assign sb_cmd_ready = wr_cmd_ready[0];
   assign sb_ready = wr_ready[0];
   assign sb_done = wr_done[0];
@@ -480,6 +616,7 @@ module tb_stn_ratedm;
   int write_beat;
   int rd_left_at_error;
   bit wr_live_at_error;
+  bit stored_live_at_error;
 
   // Data of an accepted address appears in the next cycle
   always @(posedge clk) begin
@@ -542,6 +679,7 @@ module tb_stn_ratedm;
   int cap_tail[TAIL_VALUES];
   int cap_tail_count[TAIL_VALUES];
   int first_fetches;
+  int unsigned fetch_at;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -570,7 +708,10 @@ module tb_stn_ratedm;
           cap_tail_count[0] += 1000;
         end
       end
-      if (first_fetch) first_fetches++;
+      if (first_fetch) begin
+        first_fetches++;
+        fetch_at = cycle;
+      end
     end
   end
 
@@ -590,7 +731,8 @@ module tb_stn_ratedm;
   int reset_violations;
 
   always @(posedge clk) begin
-    if (!rst_n && (llr_cmd_valid || llr_ready || sb_cmd_valid || sb_valid || (ld1_valid != '0) ||
+    if (!rst_n && (llr_cmd_valid || llr_ready || sb_cmd_valid || sb_valid || sbr_cmd_valid || sbr_ready ||
+                   sbr_abort || (ld1_valid != '0) ||
                    (ld2_valid != '0) || tail_valid || done)) begin
       reset_violations++;
     end
@@ -601,6 +743,7 @@ module tb_stn_ratedm;
   int failed;
   int unsigned seed;
   int measured_cycles;
+  int load_cycles;  // first LLR read request to done
   string only;
 
   function automatic void report(string name, string problem);
@@ -623,6 +766,8 @@ module tb_stn_ratedm;
     s.read_err_delay = -1;
     s.write_err_cmd = -1;
     s.write_err_beat = -1;
+    s.stored_err_cmd = -1;
+    s.stored_err_beat = -1;
     return s;
   endfunction
 
@@ -654,8 +799,11 @@ module tb_stn_ratedm;
     j.rv = rv;
     j.perm = STANDARD_PERM;
     j.sb_write = 1'b1;
+    j.harq = 1'b0;
+    j.loud = 1'b0;
     j.llr_addr = LLR_BASE + 8 * $urandom_range(64);
     j.sb_addr = SB_BASE + 8 * $urandom_range(64);
+    j.sb_in_addr = SB_IN_BASE + 8 * $urandom_range(64);
     j.streams = random_streams();
     return j;
   endfunction
@@ -693,24 +841,44 @@ module tb_stn_ratedm;
     llr_commands = 0;
     llr_aborts = 0;
     sb_aborts = 0;
+    sbr_aborts = 0;
+    sbr_commands = 0;
+    sbr_commands_done = 0;
+    sbr_cmd_addrs.delete();
+    sbr_writes_done_at_cmd.delete();
     rd_left_at_error = 0;
     wr_live_at_error = 1'b0;
+    stored_live_at_error = 1'b0;
 `ifndef RATEDM_DMA
     rd_commands = 0;
     rd_aborts = 0;
+    srd_command = 0;
+    srd_aborts = 0;
     wr_command = 0;
     wr_aborts = 0;
 `endif
   endtask
 
-  // Places the job in memory and pulses start; the expected values come from the model
-  task automatic launch(input job_cfg_t j, output byte llr[]);
+  function automatic byte loud_byte();
+    int v;
+    v = chance(3) ? (chance(50) ? -128 : 127) : 20 + $urandom_range(20);
+    return byte'(chance(50) ? -v : v);
+  endfunction
+
+  // Places the job in memory and pulses start. A HARQ job finds sb_old at SB_IN, and a job
+  // that shares one buffer for SB_IN and SB_OUT finds it there as well.
+  task automatic launch(input job_cfg_t j, input byte sb_old[], output byte llr[]);
     llr = new[j.e];
     foreach (llr[i]) begin
-      llr[i] = byte'($urandom_range(255));
+      llr[i] = j.loud ? loud_byte() : byte'($urandom_range(255));
       mem[j.llr_addr + i] = llr[i];
     end
     for (int q = -int'(GUARD); q < j.ncb + int'(GUARD); q++) mem[j.sb_addr + q] = GUARD_VALUE;
+    if (j.harq) begin
+      for (int q = -int'(GUARD); q < j.ncb + int'(GUARD); q++) begin
+        mem[j.sb_in_addr + q] = (q < 0 || q >= j.ncb) ? GUARD_VALUE : sb_old[q];
+      end
+    end
     cfg = j.streams;
     clear_capture();
     desc = '0;
@@ -720,9 +888,10 @@ module tb_stn_ratedm;
     desc.ncb = CB_W'(j.ncb);
     desc.rv = 2'(j.rv);
     desc.sb_write = j.sb_write;
+    desc.harq = j.harq;
     desc.llr_addr = j.llr_addr;
     desc.sb_out_addr = j.sb_addr;
-    desc.sb_in_addr = 32'hDEAD_0000;
+    desc.sb_in_addr = j.harq ? j.sb_in_addr : 32'hDEAD_0000;
     desc.out_addr = 32'hBEEF_0000;
     for (int c = 0; c < 32; c++) perm[c] = PERM_W'(j.perm[c]);
     start <= 1'b1;
@@ -745,7 +914,63 @@ module tb_stn_ratedm;
     cycles = n;
   endtask
 
-  function automatic string check_load(job_cfg_t j, input int d0[], input int d1[], input int d2[]);
+  // Expected values written from the decoder note, section "Rate recovery": the walk repeats
+  // until every byte is taken, and each walk adds to what the walk before left, saturating.
+  // Returns the number of walks.
+  function automatic int expect_walks(job_cfg_t j, input byte llr[], input byte sb_old[], output int d0[],
+                                      output int d1[], output int d2[], output byte sb_new[]);
+    int stream[];
+    int index[];
+    int values[];
+    int nonnull;
+    int walks;
+    int start;
+    int taken;
+    stn_rm_model::cb_map(j.k, j.f, j.perm, stream, index);
+    nonnull = 0;
+    for (int q = 0; q < j.ncb; q++) nonnull += (stream[q] >= 0);
+    walks = (j.e + nonnull - 1) / nonnull;
+    values = new[j.ncb];
+    for (int q = 0; q < j.ncb; q++) begin
+      values[q] = (j.harq && stream[q] >= 0) ? stn_rm_model::sat(int'(sb_old[q]), CH_MAX) : 0;
+    end
+    start = stn_rm_model::k0(j.k, j.ncb, j.rv);
+    taken = 0;
+    for (int w = 0; w < walks; w++) begin
+      for (int i = 0; i < j.ncb; i++) begin
+        int q;
+        int x;
+        q = (start + i) % j.ncb;
+        if (stream[q] < 0) continue;
+        x = 0;
+        if (taken < j.e) begin
+          x = stn_rm_model::sat(int'(llr[taken]), CH_MAX);
+          taken++;
+        end
+        values[q] = stn_rm_model::sat(values[q] + x, CH_MAX);
+      end
+    end
+    sb_new = new[j.ncb];
+    d0 = new[j.k + 4];
+    d1 = new[j.k + 4];
+    d2 = new[j.k + 4];
+    for (int q = 0; q < j.ncb; q++) begin
+      sb_new[q] = byte'(values[q]);
+      case (stream[q])
+        0: d0[index[q]] = values[q];
+        1: d1[index[q]] = values[q];
+        2: d2[index[q]] = values[q];
+        default: ;
+      endcase
+    end
+    for (int n = 0; n < j.f; n++) begin
+      d0[n] = CH_MAX;
+      d1[n] = 0;
+    end
+    return walks;
+  endfunction
+
+  function automatic string check_load(job_cfg_t j, int walks, input int d0[], input int d1[], input int d2[]);
     int w;
     int d[3][];
     w = j.k / 4;
@@ -758,9 +983,9 @@ module tb_stn_ratedm;
         int r;
         b = n / w;
         r = n % w;
-        if (cap_count[s][b][r] != 1)
-          return $sformatf("stream %0d position %0d (bank %0d row %0d) written %0d times", s, n, b, r,
-                           cap_count[s][b][r]);
+        if (cap_count[s][b][r] != walks)
+          return $sformatf("stream %0d position %0d (bank %0d row %0d) written %0d times in %0d walks", s,
+                           n, b, r, cap_count[s][b][r], walks);
         if (cap[s][b][r] != d[s][n])
           return $sformatf("stream %0d position %0d (bank %0d row %0d) expected %0d seen %0d", s, n, b, r,
                            d[s][n], cap[s][b][r]);
@@ -771,8 +996,9 @@ module tb_stn_ratedm;
         end
       end
       for (int i = 0; i < 4; i++) begin
-        if (cap_tail_count[4 * s + i] != 1)
-          return $sformatf("tail %0d written %0d times", 4 * s + i, cap_tail_count[4 * s + i]);
+        if (cap_tail_count[4 * s + i] != walks)
+          return $sformatf("tail %0d written %0d times in %0d walks", 4 * s + i, cap_tail_count[4 * s + i],
+                           walks);
         if (cap_tail[4 * s + i] != d[s][j.k + i])
           return $sformatf("tail %0d expected %0d seen %0d", 4 * s + i, d[s][j.k + i], cap_tail[4 * s + i]);
       end
@@ -780,34 +1006,88 @@ module tb_stn_ratedm;
     return "";
   endfunction
 
-  function automatic string check_soft_buffer(job_cfg_t j, input byte sb_new[]);
+  // SB_OUT holds the new values, and a separate SB_IN is left as it was
+  function automatic string check_soft_buffer(job_cfg_t j, input byte sb_old[], input byte sb_new[]);
+    bit shared;
+    shared = j.harq && (j.sb_in_addr == j.sb_addr);
     for (int q = -int'(GUARD); q < j.ncb + int'(GUARD); q++) begin
       byte seen;
       byte expected;
       seen = mem_read(j.sb_addr + q);
-      expected = (q < 0 || q >= j.ncb || !j.sb_write) ? GUARD_VALUE : sb_new[q];
+      if (q < 0 || q >= j.ncb) expected = GUARD_VALUE;
+      else if (j.sb_write) expected = sb_new[q];
+      else expected = shared ? sb_old[q] : GUARD_VALUE;
       if (seen != expected)
-        return $sformatf("soft-buffer byte %0d expected %0d seen %0d", q, expected, seen);
+        return $sformatf("soft-buffer output byte %0d expected %0d seen %0d", q, expected, seen);
+      if (j.harq && !shared) begin
+        seen = mem_read(j.sb_in_addr + q);
+        expected = (q < 0 || q >= j.ncb) ? GUARD_VALUE : sb_old[q];
+        if (seen != expected)
+          return $sformatf("soft-buffer input byte %0d changed from %0d to %0d", q, expected, seen);
+      end
     end
     return "";
   endfunction
 
+  // Every walk reads [k0, Ncb) and then [0, k0), SB_IN in the first walk of a HARQ job and
+  // SB_OUT after all write responses of the walk before
+  function automatic string check_stored_reads(job_cfg_t j, int walks);
+    int expected;
+    int start;
+    start = stn_rm_model::k0(j.k, j.ncb, j.rv);
+    expected = 2 * (walks - 1 + int'(j.harq));
+    if (sbr_commands != expected || sbr_commands_done != expected)
+      return $sformatf("%0d soft-buffer read commands, %0d finished, expected %0d", sbr_commands,
+                       sbr_commands_done, expected);
+    for (int i = 0; i < sbr_commands; i++) begin
+      int walk;
+      int unsigned base;
+      walk = i / 2 + (j.harq ? 0 : 1);
+      base = (walk == 0) ? j.sb_in_addr : j.sb_addr;
+      if (sbr_cmd_addrs[i] != base + ((i % 2 == 0) ? start : 0))
+        return $sformatf("soft-buffer read %0d at 0x%0h", i, sbr_cmd_addrs[i]);
+      if (sbr_writes_done_at_cmd[i] < 2 * walk)
+        return $sformatf("soft-buffer read %0d of walk %0d issued after %0d finished writes", i, walk + 1,
+                         sbr_writes_done_at_cmd[i]);
+    end
+    return "";
+  endfunction
+
+  function automatic void random_soft_buffer(int ncb, output byte sb[]);
+    sb = new[ncb];
+    foreach (sb[q]) sb[q] = chance(70) ? byte'($signed($urandom_range(62)) - 31) : byte'($urandom_range(255));
+  endfunction
+
   // A job that must complete; returns the cycle count from start to done
   task automatic run_ok(input job_cfg_t j, output int cycles);
-    byte llr[];
     byte sb_old[];
     byte sb_new[];
+    random_soft_buffer(j.ncb, sb_old);
+    run_harq(j, sb_old, sb_new, cycles);
+  endtask
+
+  // A job that must complete, with the stored soft buffer given and the new one returned
+  task automatic run_harq(input job_cfg_t j, input byte sb_old[], output byte sb_new[], output int cycles);
+    byte llr[];
+    byte model_sb[];
+    byte model_old[];
     int d0[];
     int d1[];
     int d2[];
+    int m0[];
+    int m1[];
+    int m2[];
+    int walks;
     bit timed_out;
     string problem;
     string name;
-    name = $sformatf("%s (K %0d F %0d E %0d Ncb %0d rv %0d sb_write %0d)", j.name, j.k, j.f, j.e, j.ncb,
-                     j.rv, j.sb_write);
-    launch(j, llr);
-    stn_rm_model::recover(j.k, j.f, j.e, j.ncb, j.rv, j.perm, llr, sb_old, d0, d1, d2, sb_new);
+    name = $sformatf("%s (K %0d F %0d E %0d Ncb %0d rv %0d harq %0d sb_write %0d)", j.name, j.k, j.f, j.e,
+                     j.ncb, j.rv, j.harq, j.sb_write);
+    launch(j, sb_old, llr);
+    walks = expect_walks(j, llr, sb_old, d0, d1, d2, sb_new);
+    if (walks > 1) name = $sformatf("%s, %0d walks", name, walks);
     wait_done(cycles, timed_out);
+    load_cycles = int'(cycle - fetch_at);
     problem = "";
     if (timed_out) begin
       problem = "no done within the watchdog";
@@ -817,8 +1097,9 @@ module tb_stn_ratedm;
       problem = $sformatf("%0d first-fetch pulses", first_fetches);
     end else if (sb_write_issued != j.sb_write) begin
       problem = $sformatf("sb_write_issued %0d", sb_write_issued);
-    end else if (sb_commands_done != (j.sb_write ? 2 : 0) || sb_commands != sb_commands_done) begin
-      problem = $sformatf("%0d soft-buffer commands, %0d finished", sb_commands, sb_commands_done);
+    end else if (sb_commands_done != (j.sb_write ? 2 * walks : 0) || sb_commands != sb_commands_done) begin
+      problem = $sformatf("%0d soft-buffer commands, %0d finished, %0d walks", sb_commands, sb_commands_done,
+                          walks);
     end else if (llr_commands != 1) begin
       problem = $sformatf("%0d LLR read commands", llr_commands);
     end else if (!streams_idle()) begin
@@ -826,8 +1107,27 @@ module tb_stn_ratedm;
     end else if (cb_reads != ld_values) begin
       problem = $sformatf("%0d column-buffer reads for %0d load values", cb_reads, ld_values);
     end
-    if (problem == "") problem = check_load(j, d0, d1, d2);
-    if (problem == "") problem = check_soft_buffer(j, sb_new);
+    if (problem == "") problem = check_stored_reads(j, walks);
+    if (problem == "") problem = check_load(j, walks, d0, d1, d2);
+    if (problem == "") problem = check_soft_buffer(j, sb_old, sb_new);
+
+    // The reference model must give the same values
+    if (problem == "") begin
+      model_old = new[0];
+      if (j.harq) begin
+        model_old = new[j.ncb];
+        foreach (model_old[q]) model_old[q] = sb_old[q];
+      end
+      stn_rm_model::recover(j.k, j.f, j.e, j.ncb, j.rv, j.perm, llr, model_old, m0, m1, m2, model_sb);
+      for (int n = 0; n < j.k + 4; n++) begin
+        if (problem == "" && (m0[n] != d0[n] || m1[n] != d1[n] || m2[n] != d2[n]))
+          problem = $sformatf("testbench and model disagree at position %0d", n);
+      end
+      foreach (model_sb[q]) begin
+        if (problem == "" && model_sb[q] != sb_new[q])
+          problem = $sformatf("testbench and model disagree at soft-buffer byte %0d", q);
+      end
+    end
     if (problem != "") problem = $sformatf("seed %0d: %s", seed, problem);
     report(name, problem);
     @(posedge clk);
@@ -837,12 +1137,14 @@ module tb_stn_ratedm;
   // A job with an injected stream error
   task automatic run_error(input job_cfg_t j, input status_e expected);
     byte llr[];
+    byte sb_old[];
     int cycles;
     bit timed_out;
     string problem;
     string name;
-    name = $sformatf("%s (K %0d E %0d Ncb %0d rv %0d)", j.name, j.k, j.e, j.ncb, j.rv);
-    launch(j, llr);
+    name = $sformatf("%s (K %0d E %0d Ncb %0d rv %0d harq %0d)", j.name, j.k, j.e, j.ncb, j.rv, j.harq);
+    random_soft_buffer(j.ncb, sb_old);
+    launch(j, sb_old, llr);
     wait_done(cycles, timed_out);
     problem = "";
     if (timed_out) begin
@@ -851,8 +1153,12 @@ module tb_stn_ratedm;
       problem = $sformatf("status %s, expected %s", status.name(), expected.name());
     end else if (!streams_idle()) begin
       problem = "done before both streams finished";
-    end else if (expected == STATUS_AXI_SB_WR && rd_left_at_error > 8 && llr_aborts != 1) begin
+    end else if (expected != STATUS_AXI_LLR_RD && rd_left_at_error > 8 && llr_aborts != 1) begin
       problem = $sformatf("LLR read with %0d beats left not aborted", rd_left_at_error);
+    end else if (expected == STATUS_AXI_SB_RD && wr_live_at_error && sb_aborts != 1) begin
+      problem = "running soft-buffer write not aborted after the read error";
+    end else if (expected != STATUS_AXI_SB_RD && stored_live_at_error && sbr_aborts != 1) begin
+      problem = "running soft-buffer read not aborted";
     end else if (expected == STATUS_AXI_LLR_RD && wr_live_at_error && sb_aborts != 1) begin
       problem = "running soft-buffer write not aborted";
     end else if (expected == STATUS_AXI_LLR_RD && !wr_live_at_error && sb_commands != sb_commands_done) begin
@@ -984,6 +1290,27 @@ module tb_stn_ratedm;
            $sformatf("seed %0d: %0d cycles, budget %0d", seed, cycles, BUDGET_CYCLES));
   endtask
 
+  // Retransmission load from the first LLR read request to done, through the DMA
+  task automatic test_budget_harq();
+    int rvs[2] = '{0, 2};
+    foreach (rvs[i]) begin
+      byte sb_old[];
+      byte sb_new[];
+      int cycles;
+      job_cfg_t j;
+      j = make_job($sformatf("budget_harq rv%0d", rvs[i]), 6144, 0, 18528, 18444, rvs[i]);
+      j.harq = 1'b1;
+      j.streams = fast_streams();
+      random_soft_buffer(j.ncb, sb_old);
+      run_harq(j, sb_old, sb_new, cycles);
+      $display("MEASURE HARQ K 6144 E 18444 Ncb 18528 rv %0d load cycles %0d (budget %0d)", rvs[i],
+               load_cycles, HARQ_BUDGET_CYCLES);
+      report($sformatf("budget K 6144 retransmission rv %0d", rvs[i]),
+             load_cycles <= int'(HARQ_BUDGET_CYCLES) ? "" :
+             $sformatf("seed %0d: %0d cycles, budget %0d", seed, load_cycles, HARQ_BUDGET_CYCLES));
+    end
+  endtask
+
 `ifdef RATEDM_DMA
   // Every redundancy version and a short job through the DMA, for the beat and strobe rules
   task automatic test_dma_jobs();
@@ -996,6 +1323,17 @@ module tb_stn_ratedm;
     end
     j = make_job("dma_short", 40, 4, 180, max_e(40, 4, 180), 2);
     j.sb_addr += 3;
+    run_ok(j, cycles);
+    j = make_job("dma_harq_shared", 1056, 8, 3000, 2000, 3);
+    j.harq = 1'b1;
+    j.sb_in_addr = j.sb_addr;
+    run_ok(j, cycles);
+    j = make_job("dma_repetition", 40, 12, 150, 1200, 1);
+    j.harq = 1'b1;
+    j.loud = 1'b1;
+    run_ok(j, cycles);
+    j = make_job("dma_repetition", 6144, 0, 18528, 32767, 3);
+    j.harq = 1'b1;
     run_ok(j, cycles);
   endtask
 `else
@@ -1046,16 +1384,67 @@ module tb_stn_ratedm;
     end
   endtask
 
+  // A soft-buffer read error in either command of the first walk, and in the read-back of a
+  // later walk
+  task automatic test_stored_read_error();
+    int ks[3] = '{40, 1056, 6144};
+    foreach (ks[i]) begin
+      int k;
+      int kw;
+      job_cfg_t j;
+      k = ks[i];
+      kw = 96 * rows_of(k);
+      j = make_job("stored_read_error", k, 0, kw, max_e(k, 0, kw), $urandom_range(3));
+      j.harq = 1'b1;
+      j.streams.stored_err_cmd = (i == 1) ? 1 : 0;
+      j.streams.stored_err_beat = (i == 0) ? 0 : $urandom_range(8);
+      run_error(j, STATUS_AXI_SB_RD);
+    end
+    for (int i = 0; i < 3; i++) begin
+      job_cfg_t j;
+      j = make_job("stored_read_error_repeat", 1056, 8, 3264, 9000, i);
+      j.harq = i != 1;
+      j.streams.stored_err_cmd = (j.harq ? 2 : 0) + i % 2;
+      j.streams.stored_err_beat = $urandom_range(30);
+      run_error(j, STATUS_AXI_SB_RD);
+    end
+  endtask
+
+  // A write error in the second walk of a repeated job
+  task automatic test_repeat_write_error();
+    for (int i = 0; i < 2; i++) begin
+      job_cfg_t j;
+      j = make_job("sb_write_error_repeat", 1056, 0, 3264, 8000, 2);
+      j.harq = i == 1;
+      j.streams.write_err_cmd = 2 + i;
+      j.streams.write_err_beat = $urandom_range(20);
+      run_error(j, STATUS_AXI_SB_WR);
+    end
+  endtask
+
   // Reset in mid-job, then a job started in the first cycle after reset
   task automatic test_reset();
     byte llr[];
+    byte sb_old[];
     int cycles;
     job_cfg_t j;
     j = make_job("reset_mid_job", 6144, 0, 18528, 18444, 2);
-    launch(j, llr);
+    random_soft_buffer(j.ncb, sb_old);
+    launch(j, sb_old, llr);
     wait_cycles(700 + $urandom_range(1000));
     reset_dut(3);
     report("outputs low during reset", reset_violations == 0 ? "" :
+           $sformatf("seed %0d: %0d cycles with a valid or ready high in reset", seed, reset_violations));
+
+    // The same in the second walk of a HARQ job with repetition
+    j = make_job("reset_mid_repetition", 1056, 8, 3264, 9000, 3);
+    j.harq = 1'b1;
+    j.streams = fast_streams();
+    random_soft_buffer(j.ncb, sb_old);
+    launch(j, sb_old, llr);
+    wait_cycles(1500 + $urandom_range(300));
+    reset_dut(3);
+    report("outputs low during reset in a repeated walk", reset_violations == 0 ? "" :
            $sformatf("seed %0d: %0d cycles with a valid or ready high in reset", seed, reset_violations));
     j = make_job("first_cycle_after_reset", 1056, 16, 96 * rows_of(1056), max_e(1056, 16, 96 * rows_of(1056)), 3);
     run_ok(j, cycles);
@@ -1064,6 +1453,145 @@ module tb_stn_ratedm;
     run_ok(j, cycles);
   endtask
 `endif
+
+
+  // HARQ COMBINING AND REPETITION
+  // Four transmissions in the order rv 0, 2, 3, 1 combine into one soft buffer. Loud channel
+  // bytes make most sums saturate, and the later versions start near the end of the buffer
+  // and wrap past Ncb. The second transmission combines in place, SB_IN equal to SB_OUT.
+  task automatic test_harq_sequence();
+    int ks[3] = '{40, 6144, 0};
+    int rvs[4] = '{0, 2, 3, 1};
+    foreach (ks[i]) begin
+      byte sb_old[];
+      byte sb_new[];
+      int k;
+      int f;
+      int ncb;
+      int kw;
+      int saturated;
+      k = (ks[i] == 0) ? k_of_index(8'($urandom_range(187))) : ks[i];
+      kw = 96 * rows_of(k);
+      f = (i == 2) ? $urandom_range(k / 8) : 0;
+      ncb = (i == 1) ? kw : kw - $urandom_range(kw / 4);
+      sb_old = new[ncb];
+      saturated = 0;
+      for (int t = 0; t < 4; t++) begin
+        int cycles;
+        job_cfg_t j;
+        j = make_job($sformatf("harq_sequence tx %0d", t + 1), k, f, ncb, max_e(k, f, ncb), rvs[t]);
+        if (max_e(k, f, ncb) > 64) j.e = max_e(k, f, ncb) / 2 + $urandom_range(max_e(k, f, ncb) / 2);
+        j.harq = t > 0;
+        j.loud = 1'b1;
+        if (t == 1) j.sb_in_addr = j.sb_addr;
+        if (k == 6144) j.streams = fast_streams();
+        run_harq(j, sb_old, sb_new, cycles);
+        sb_old = sb_new;
+      end
+      foreach (sb_old[q]) saturated += (sb_old[q] == CH_MAX) || (sb_old[q] == -CH_MAX);
+      report($sformatf("harq_sequence K %0d saturates", k), saturated > ncb / 4 ? "" :
+             $sformatf("seed %0d: only %0d of %0d positions at the limit", seed, saturated, ncb));
+    end
+  endtask
+
+  task automatic test_harq_random(int count);
+    int cycles;
+    for (int i = 0; i < count; i++) begin
+      int k;
+      int kpi;
+      int ncb;
+      int f;
+      job_cfg_t j;
+      k = k_of_index(8'($urandom_range(187)));
+      kpi = 32 * rows_of(k);
+      ncb = kpi + $urandom_range(2 * kpi);
+      f = chance(40) ? $urandom_range(k / 8) : 0;
+      if (max_e(k, f, ncb) < 1) f = 0;
+      j = make_job("harq_random", k, f, ncb, 1 + $urandom_range(max_e(k, f, ncb) - 1), $urandom_range(3));
+      j.harq = 1'b1;
+      j.sb_write = chance(75);
+      j.loud = chance(50);
+      if (chance(20)) begin
+        j.sb_addr += 1 + $urandom_range(6);
+        j.sb_in_addr += 1 + $urandom_range(6);
+      end
+      if (chance(30)) j.sb_in_addr = j.sb_addr;
+      if (chance(50)) shuffle_perm(j.perm);
+      run_ok(j, cycles);
+    end
+  endtask
+
+  // E of two to many times the buffer, with and without a stored soft buffer
+  task automatic test_repetition();
+    int cycles;
+    job_cfg_t j;
+    j = make_job("repetition", 40, 0, 192, 2 * 192, 0);
+    run_ok(j, cycles);
+    j = make_job("repetition", 40, 12, 192, 7 * 192 + 5, 2);
+    j.harq = 1'b1;
+    j.loud = 1'b1;
+    run_ok(j, cycles);
+    j = make_job("repetition", 40, 4, 100, 30000, 3);
+    j.streams = fast_streams();
+    shuffle_perm(j.perm);
+    run_ok(j, cycles);
+    j = make_job("repetition", 40, 39, 64, 1000, 1);
+    j.harq = 1'b1;
+    run_ok(j, cycles);
+    j = make_job("repetition", 6144, 0, 18528, 32767, 2);
+    j.harq = 1'b1;
+    j.loud = 1'b1;
+    j.streams = fast_streams();
+    run_ok(j, cycles);
+    j = make_job("repetition", 6144, 100, 12000, 2 * 12000 + 17, 1);
+    j.streams = fast_streams();
+    shuffle_perm(j.perm);
+    run_ok(j, cycles);
+
+    // E at the walk boundaries: N, N + 1 and 2N, where N counts the non-null positions
+    for (int i = 0; i < 3; i++) begin
+      int stream[];
+      int index[];
+      int nonnull;
+      int k;
+      int ncb;
+      k = (i == 0) ? 40 : k_of_index(8'($urandom_range(150)));  // 2N stays below 32,768
+      ncb = 32 * rows_of(k) + $urandom_range(64 * rows_of(k) - 1);
+      j = make_job("", k, (i == 2) ? 4 : 0, ncb, 0, $urandom_range(3));
+      stn_rm_model::cb_map(j.k, j.f, j.perm, stream, index);
+      nonnull = 0;
+      for (int q = 0; q < j.ncb; q++) nonnull += (stream[q] >= 0);
+      j.harq = i != 1;
+      j.name = "repetition_boundary E = N";
+      j.e = nonnull;
+      run_ok(j, cycles);
+      j.name = "repetition_boundary E = N + 1";
+      j.e = nonnull + 1;
+      run_ok(j, cycles);
+      j.name = "repetition_boundary E = 2N";
+      j.e = 2 * nonnull;
+      run_ok(j, cycles);
+    end
+
+    for (int i = 0; i < 6; i++) begin
+      int k;
+      int kpi;
+      int ncb;
+      int f;
+      k = k_of_index(8'($urandom_range(80)));
+      kpi = 32 * rows_of(k);
+      ncb = kpi + $urandom_range(2 * kpi);
+      f = chance(50) ? $urandom_range(k / 4) : 0;
+      j = make_job("repetition_random", k, f, ncb, 0, $urandom_range(3));
+      j.e = ncb + $urandom_range(4 * ncb);
+      if (j.e > 32767) j.e = 32767;
+      j.harq = chance(50);
+      j.loud = chance(50);
+      if (j.harq && chance(40)) j.sb_in_addr = j.sb_addr;
+      if (chance(50)) shuffle_perm(j.perm);
+      run_ok(j, cycles);
+    end
+  endtask
 
   // HARQ COMBINING ARITHMETIC
   // First transmissions tie the stored value to zero, so the saturating sum of a stored and a
@@ -1105,6 +1633,7 @@ module tb_stn_ratedm;
     if (!$value$plusargs("TEST=%s", only)) only = "";
 `ifdef RATEDM_DMA
     test_budget();
+    test_budget_harq();
     test_dma_jobs();
 `else
     if (only == "" || only == "combine") test_combine();
@@ -1115,9 +1644,14 @@ module tb_stn_ratedm;
     if (only == "" || only == "e") test_short_e();
     if (only == "" || only == "unaligned") test_unaligned();
     if (only == "" || only == "random") test_random(40);
+    if (only == "" || only == "harq") test_harq_sequence();
+    if (only == "" || only == "harq") test_harq_random(30);
+    if (only == "" || only == "repetition") test_repetition();
     if (only == "" || only == "read_error") test_read_error();
     if (only == "" || only == "read_error") test_read_error_setup();
     if (only == "" || only == "write_error") test_write_error();
+    if (only == "" || only == "stored_read_error") test_stored_read_error();
+    if (only == "" || only == "write_error") test_repeat_write_error();
     if (only == "" || only == "reset") test_reset();
 `endif
 
