@@ -17,7 +17,7 @@ queue in ring order. It is split into two modules:
                                             |            |
                        ring RAM 256 x 32 <--+-- fetch --> desc_r --> o_desc
                                                                    (stn_sched)
-   i_cmpl --> completion lanes 10 x (16 x 32) --> host reads
+   i_cmpl --> completion lanes 14 x (16 x 32) --> host reads
           \-> slot state --> CQ_PI, IRQ_STATUS --> o_irq
 
 Ports
@@ -78,8 +78,9 @@ Completion queue
 ``stn_sched`` may send a report in any cycle and in any slot order, so a
 report is written in the cycle it arrives. Each used completion word has a
 lane of its own (``stn_ram_2p``, 16 entries). RESULT is 21 bits wide and the
-other nine lanes 32 bits, 4,944 bits in all, which the wrapper keeps in flops.
-Words 10 to 15 are not stored and read as zero.
+other thirteen lanes (CYCLES, TAG and the eleven access counters) 32 bits,
+6,992 bits in all, which the wrappers keep in flops. Words 14 and 15 are not
+stored and read as zero.
 
 Each slot has two state bits. ``dispatched`` is set by the handshake and
 cleared by the report. ``reported`` is set by the report and cleared when

@@ -64,8 +64,17 @@ Chip selects
 A read cycle selects the four word-1 banks of the decode set and one extrinsic
 half in each bank (the half of ``i_rd_row``). The four word-2 banks of the
 decode set are selected in decoder 2 only, so parity-2 sleeps through the
-first decoder's half-iterations. Load and extrinsic writes select only the
-banks and halves they write. Nothing is selected while ``i_rst_n`` is low.
+first decoder's half-iterations. With ``i_rd_extrinsic`` low the extrinsic
+halves are not selected. ``stn_top`` holds it low in the first half-iteration
+of a job, which takes every extrinsic field as zero, and the extrinsic fields
+of ``o_rd_data`` are then undefined. Such a read also leaves the half-bank free
+for a write. Load and extrinsic writes select only the banks and halves they
+write. Nothing is selected while ``i_rst_n`` is low.
+
+The ``o_acc_*`` outputs show these chip selects for the access counters, one
+bit per RAM, the two sets ORed together (reads go to the decode set and
+writes to the load set). A held write shows once, in the cycle it reaches its
+half-bank.
 
 Extrinsic writes in place
 -------------------------
@@ -128,6 +137,7 @@ port                dir width                             meaning
 ``i_rd_row``        in  ``ROW_W``                         common row
 ``i_rd_row_nat``    in  ``ROW_W``                         parity-2 row (stage j)
 ``i_rd_bank``       in  4 x ``BANK_W``                    bank of each lane
+``i_rd_extrinsic``  in  1                                 read the extrinsic word too
 ``o_rd_valid``      out 1                                 two cycles after the read
 ``o_rd_data``       out 4 x ``siso_in_t``                 stage input of each lane
 ``i_wr_valid``      in  1                                 extrinsic write
@@ -138,6 +148,12 @@ port                dir width                             meaning
 ``o_hold_overflow`` out 1                                 pulse after a dropped write
 ``o_tail``          out 12 x ``CH_W``                     tail values of the decode
                                                           set
+``o_acc_llr_rd``    out 8                                 word-1 (banks 0 to 3) and
+                                                          word-2 read selects
+``o_acc_llr_wr``    out 8                                 the same for writes
+``o_acc_extr_rd``   out 8                                 even and odd half of each
+                                                          extrinsic bank, read
+``o_acc_extr_wr``   out 8                                 the same for writes
 =================== === ================================= ===========================
 
 ``i_rst_n`` and ``o_hold_overflow`` are in addition to the list of the
@@ -174,7 +190,9 @@ decoder's rule names, before the writes of the same cycle.
 * Every read lane against the copy, the read latency, the tail values, and
   the read and write addresses of the lanes against ``pi(tW + j)``.
 * Every cycle, the chip selects of all 24 RAMs against the accesses of that
-  cycle, including no parity-2 read in decoder 1.
+  cycle, including no parity-2 read in decoder 1 and no extrinsic read in the
+  first half-iteration of each job, and the ``o_acc_*`` strobes against the
+  chip selects.
 * A directed collision and its drain, and eight back-to-back collisions on
   alternating halves, each read back.
 * Reset while a decode and a load run, and a read and write in the first cycle

@@ -47,6 +47,24 @@ half-iteration queued behind it. A running one is aborted by ``stn_sched``,
 which then frees its buffer with ``i_abort_done``. A half-iteration is either
 finished or aborted, never both.
 
+``o_sign_due`` tells ``stn_sched``, in the cycle of ``i_hi_done``, that the
+sign rule will stop the job at this half-iteration, so no successor is
+started only to be dropped. It is the verdict's own test taken early: the
+half-iteration is even, the sign count is not zero, and the stability count
+with this half-iteration and the one before it reaches the count. The changed
+flag of the half-iteration before comes from the queue head while its verdict
+is pending. ``a_sign_due_known`` checks that nothing older than that is still
+queued, which holds because a sweep takes less than a half-iteration, and
+``a_sign_due_stops`` checks that the verdict then stops the job. The CRC rule
+still comes first, so such a job can end with reason CRC.
+
+``o_acc_hard_wr`` (one bit per bank, both buffers ORed, since one buffer is
+written at a time), ``o_acc_sweep_rd`` and ``o_acc_out_rd`` show the bank
+enables of the buffers for the access counters. A sweep or output read
+selects exactly one bank. The unit testbench (``make test-stop``) checks the
+strobes against the RAM pins in every cycle, and the sign-rule assertions
+above run in all its jobs.
+
 Output
 ------
 

@@ -120,7 +120,7 @@
 #define STN_CMPL_CYCLES    1u
 #define STN_CMPL_TAG       2u
 #define STN_CMPL_ACCESS(m) (3u + (m))
-#define STN_ACCESS_MEMS    7u
+#define STN_ACCESS_COUNTERS 11u
 
 /* Completion RESULT fields */
 #define STN_RESULT_STATUS_LSB       0u
@@ -157,14 +157,18 @@
 #define STN_CRC_PASS         1u
 #define STN_CRC_FAIL         2u
 
-/* Memories of the access counters */
-#define STN_ACC_LLR      0u
-#define STN_ACC_EXTR     1u
-#define STN_ACC_HARD     2u
-#define STN_ACC_METRIC   3u
-#define STN_ACC_BOUNDARY 4u
-#define STN_ACC_DECIDED  5u
-#define STN_ACC_COLUMN   6u
+/* Access counters, m of STN_CMPL_ACCESS(m) */
+#define STN_ACC_LLR_RD     0u
+#define STN_ACC_LLR_WR     1u
+#define STN_ACC_EXTR_RD    2u
+#define STN_ACC_EXTR_WR    3u
+#define STN_ACC_METRIC_RD  4u
+#define STN_ACC_METRIC_WR  5u
+#define STN_ACC_DECIDED_RD 6u
+#define STN_ACC_DECIDED_WR 7u
+#define STN_ACC_BOUNDARY   8u
+#define STN_ACC_HARD       9u
+#define STN_ACC_DROPPED    10u
 
 /* Field access, name without its _LSB or _WIDTH suffix */
 #define STN_FIELD_ONES(name)       ((1u << ((name##_WIDTH) - 1u)) * 2u - 1u)

@@ -23,6 +23,7 @@ module stn_llrmem
     input  logic       [      ROW_W-1:0]             i_rd_row,
     input  logic       [      ROW_W-1:0]             i_rd_row_nat,
     input  logic       [      LANES-1:0][BANK_W-1:0] i_rd_bank,
+    input  logic                                     i_rd_extrinsic,
     output logic                                     o_rd_valid,
     output siso_in_t   [      LANES-1:0]             o_rd_data,
     // Extrinsic writes
@@ -33,7 +34,12 @@ module stn_llrmem
     output logic                                     o_wr_idle,
     output logic                                     o_hold_overflow,
     // Tail values of the decode set
-    output logic       [TAIL_VALUES-1:0][  CH_W-1:0] o_tail
+    output logic       [TAIL_VALUES-1:0][  CH_W-1:0] o_tail,
+    // Wrapper enables for the access counters
+    output logic       [    2*LANES-1:0]             o_acc_llr_rd,
+    output logic       [    2*LANES-1:0]             o_acc_llr_wr,
+    output logic       [    2*LANES-1:0]             o_acc_extr_rd,
+    output logic       [    2*LANES-1:0]             o_acc_extr_wr
 );
 
   localparam int unsigned LLRMEM_RD_LATENCY = 2;
@@ -46,6 +52,7 @@ module stn_llrmem
 
   // ACCEPTED ACCESSES
   logic             rd_en;
+  logic             extr_rd_en;
   logic             wr_en;
   logic             tail_en;
   logic [LANES-1:0] ld1_en;
@@ -58,9 +65,14 @@ module stn_llrmem
   assign ld1_en  = i_rst_n ? i_ld1_valid : '0;
   assign ld2_en  = i_rst_n ? i_ld2_valid : '0;
 
+  // The first half-iteration of a job takes every extrinsic field as zero, so it reads none
+  assign extr_rd_en = rd_en && i_rd_extrinsic;
+
   // LLR SETS
   logic [SETS-1:0][LANES-1:0][WORD1_W-1:0] word1_rdata;
   logic [SETS-1:0][LANES-1:0][   CH_W-1:0] word2_rdata;
+  logic [SETS-1:0][2*LANES-1:0]            llr_rd_en;
+  logic [SETS-1:0][2*LANES-1:0]            llr_wr_en;
 
   for (genvar s = 0; s < SETS; s++) begin : g_set
     for (genvar b = 0; b < LANES; b++) begin : g_bank
@@ -77,6 +89,8 @@ module stn_llrmem
       assign word1_wr = ld1_en[b] && i_load_set == 1'(s);
       assign word1_addr = word1_wr ? i_ld1_row[b] : i_rd_row;
       assign word1_wmask = i_ld1_field[b] == LLR_FIELD_SYS ? SYS_MASK : PAR1_MASK;
+      assign llr_rd_en[s][b] = word1_rd;
+      assign llr_wr_en[s][b] = word1_wr;
 
       stn_ram_1p #(
           .DEPTH(SEG_MAX),
@@ -95,6 +109,8 @@ module stn_llrmem
       assign word2_rd   = rd_en && i_rd_interleave && i_dec_set == 1'(s);
       assign word2_wr   = ld2_en[b] && i_load_set == 1'(s);
       assign word2_addr = word2_wr ? i_ld2_row[b] : i_rd_row_nat;
+      assign llr_rd_en[s][LANES+b] = word2_rd;
+      assign llr_wr_en[s][LANES+b] = word2_wr;
 
       stn_ram_1p #(
           .DEPTH(SEG_MAX),
@@ -110,6 +126,10 @@ module stn_llrmem
       );
     end
   end
+
+  // Reads go to the decode set and writes to the load set, so the sets share a strobe
+  assign o_acc_llr_rd = llr_rd_en[0] | llr_rd_en[1];
+  assign o_acc_llr_wr = llr_wr_en[0] | llr_wr_en[1];
 
   // TAIL REGISTERS
   logic [SETS-1:0][TAIL_VALUES-1:0][CH_W-1:0] tail_r;
@@ -129,6 +149,8 @@ module stn_llrmem
   logic                                         read_half;
   logic [HALF_ADDR_W-1:0]                       read_addr;
   logic                                         write_half;
+  logic [      LANES-1:0][1:0]                  extr_half_rd;
+  logic [      LANES-1:0][1:0]                  extr_half_wr;
 
   assign read_half  = i_rd_row[0];
   assign read_addr  = i_rd_row[ROW_W-1:1];
@@ -157,8 +179,8 @@ module stn_llrmem
     end
 
     // A read owns its half-bank, the held write goes before a new one, and reset drops it
-    assign hold_go = i_rst_n && hold_valid_r && !(rd_en && read_half == hold_row_r[0]);
-    assign incoming_go = incoming && !(rd_en && read_half == write_half) &&
+    assign hold_go = i_rst_n && hold_valid_r && !(extr_rd_en && read_half == hold_row_r[0]);
+    assign incoming_go = incoming && !(extr_rd_en && read_half == write_half) &&
         !(hold_go && hold_row_r[0] == write_half);
     assign incoming_wait = incoming && !incoming_go;
     assign overflow[b] = incoming_wait && hold_valid_r && !hold_go;
@@ -189,9 +211,11 @@ module stn_llrmem
       logic                   incoming_wr;
       logic [HALF_ADDR_W-1:0] half_addr;
 
-      assign half_rd = rd_en && read_half == 1'(h);
+      assign half_rd = extr_rd_en && read_half == 1'(h);
       assign hold_wr = hold_go && hold_row_r[0] == 1'(h);
       assign incoming_wr = incoming_go && write_half == 1'(h);
+      assign extr_half_rd[b][h] = half_rd;
+      assign extr_half_wr[b][h] = hold_wr || incoming_wr;
 
       always_comb begin
         if (half_rd) begin
@@ -219,6 +243,8 @@ module stn_llrmem
   end
 
   assign o_wr_idle = hold_valid == '0;
+  assign o_acc_extr_rd = extr_half_rd;
+  assign o_acc_extr_wr = extr_half_wr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -334,7 +360,7 @@ module stn_llrmem
     // The forward pass reads every row before the backward pass rewrites it
     a_read_misses_held_write :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(hold_valid[b] && i_rd_valid && i_rd_row == g_extr[b].hold_row_r));
+        !(hold_valid[b] && i_rd_valid && i_rd_extrinsic && i_rd_row == g_extr[b].hold_row_r));
   end
 `endif
 

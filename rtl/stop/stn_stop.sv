@@ -38,6 +38,7 @@ module stn_stop
   output logic                          o_verdict_buf,
   output stop_reason_e                  o_verdict_stop,
   output crc_result_e                   o_verdict_crc,
+  output logic                          o_sign_due,  // the half-iteration now done ends by sign
 
   // DECODED-BIT OUTPUT
   input  logic                          i_out_start,
@@ -48,7 +49,12 @@ module stn_stop
   input  logic                          i_out_ready,
   output logic [AXI_DATA_W-1:0]         o_out_data,
   output logic                          o_out_last,
-  output logic                          o_out_done
+  output logic                          o_out_done,
+
+  // WRAPPER ENABLES FOR THE ACCESS COUNTERS
+  output logic [LANES-1:0]              o_acc_hard_wr,
+  output logic                          o_acc_sweep_rd,
+  output logic                          o_acc_out_rd
 );
 
   localparam int unsigned WORD_BITS = 32;
@@ -236,6 +242,9 @@ module stn_stop
   // BUFFER MEMORIES
   // Ownership keeps one user per buffer, so each bank needs a single port
   logic [1:0][LANES-1:0][WORD_BITS-1:0] rdata;
+  logic [1:0][LANES-1:0] wr_en;
+  logic [1:0][LANES-1:0] sweep_rd_en;
+  logic [1:0][LANES-1:0] out_rd_en;
 
   for (genvar b = 0; b < 2; b++) begin : g_buffer
     logic sweep_here;
@@ -247,13 +256,19 @@ module stn_stop
     for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
       logic rd;
       logic wr;
+      logic sweep_hit;
+      logic out_hit;
       logic [WORD_W-1:0] addr;
       logic [WORD_BITS-1:0] wmask;
 
       // no access while in reset, when the request flops are not yet cleared
       assign wr = i_rst_n && hd_valid_r && (hd_buf_r == 1'(b)) && bank_write_r[bank];
-      assign rd = i_rst_n && ((sweep_here && sweep_rd && (sweep_rd_bank == BANK_W'(bank)))
-               || (out_here && out_rd && (out_rd_bank == BANK_W'(bank))));
+      assign sweep_hit = i_rst_n && sweep_here && sweep_rd && (sweep_rd_bank == BANK_W'(bank));
+      assign out_hit = i_rst_n && out_here && out_rd && (out_rd_bank == BANK_W'(bank));
+      assign rd = sweep_hit || out_hit;
+      assign wr_en[b][bank] = wr;
+      assign sweep_rd_en[b][bank] = sweep_hit;
+      assign out_rd_en[b][bank] = out_hit;
       assign addr = wr ? WORD_W'(hd_row_r >> OFFSET_W)
                   : sweep_here ? sweep_rd_word : out_rd_word;
       assign wmask = WORD_BITS'(1) << hd_row_r[OFFSET_W-1:0];
@@ -288,6 +303,11 @@ module stn_stop
 
   assign sweep_rdata = rdata[sweep_buf_r][sweep_bank_r];
   assign out_rdata   = rdata[out_buf_r][out_bank_r];
+
+  // One buffer is written at a time, so the banks of both buffers share a strobe
+  assign o_acc_hard_wr  = wr_en[0] | wr_en[1];
+  assign o_acc_sweep_rd = |sweep_rd_en;
+  assign o_acc_out_rd   = |out_rd_en;
 
   // ---------------------------------------------------------------
   // SWEEP QUEUE AND VERDICTS
@@ -337,6 +357,23 @@ module stn_stop
       verdict_crc = verdict_pass ? CRC_PASS : CRC_FAIL;
     end
   end
+
+  // SIGN RULE AHEAD OF THE VERDICT
+  // When the previous half-iteration still waits for its verdict, its changed flag stands in
+  // for the one the verdict will record. The CRC rule goes first at the verdict, but either
+  // way the job ends, so the scheduler starts no successor.
+  logic done_changed;
+  logic due_previous_changed;
+  logic [SIGN_W-1:0] due_count;
+  logic due_known;
+
+  assign done_changed = changed_r[i_hi_buf] || (i_hd_valid && i_hd_buf == i_hi_buf
+                     && (|i_hd_changed)) || (i_hi_h == HALF_W'(1));
+  assign due_previous_changed = queue_valid_r[0] ? queue_r[0].changed : previous_changed_r;
+  assign due_count = (!due_previous_changed && !done_changed) ? stable_count_r + 1'b1 : '0;
+  assign due_known = !queue_valid_r[1] && (!queue_valid_r[0] || queue_r[0].h == i_hi_h - 1'b1);
+  assign o_sign_due = !i_hi_h[0] && (i_sign_count != '0) && due_known
+                   && (due_count >= i_sign_count);
 
   // ---------------------------------------------------------------
   // OWNERSHIP
@@ -517,6 +554,29 @@ module stn_stop
   a_verdict_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(verdict && queue_valid_r[1]) || (queue_r[1].h == head.h + 1'b1));
+
+  // A sweep lasts far less than a half-iteration, so the sign rule is always known in time
+  a_sign_due_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_hi_done && !i_hi_h[0] && i_sign_count != '0) || due_known);
+
+  logic due_pending_r;
+  logic [HALF_W-1:0] due_h_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      due_pending_r <= 1'b0;
+    end else if (i_hi_done && o_sign_due) begin
+      due_pending_r <= 1'b1;
+      due_h_r <= i_hi_h;
+    end else if (verdict && verdict_stop != STOP_NONE) begin
+      due_pending_r <= 1'b0;
+    end
+  end
+
+  a_sign_due_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(verdict && due_pending_r && head.h == due_h_r) || verdict_stop != STOP_NONE);
 `endif
 
 endmodule

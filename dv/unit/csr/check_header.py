@@ -267,9 +267,10 @@ def word_table(tables, header, names, enums, expect, kind):
                 access = re.fullmatch(r"ACCESS\[m\]", field)
                 if span and access:
                     first, last = int(span.group(1)), int(span.group(2))
-                    if names["CMPL_ACC_BASE"] != first or names["ACC_MEMS"] != last - first + 1:
+                    if names["CMPL_ACC_BASE"] != first or \
+                            names["ACC_COUNTERS"] != last - first + 1:
                         raise CheckError("%s: ACCESS words disagree with the package" % source)
-                    expect.add("STN_ACCESS_MEMS", last - first + 1, source)
+                    expect.add("STN_ACCESS_COUNTERS", last - first + 1, source)
                     for m in range(last - first + 1):
                         expect.add("STN_CMPL_ACCESS(%du)" % m, first + m, source)
                 elif field != "reserved":
@@ -330,13 +331,18 @@ def completion_codes(tables, path, enums, expect):
     for member, value in status.items():
         expect.add("STN_JOB_" + member, value, "package status_e")
 
-    memories = find_table(tables, ["m", "memory"])
-    members = enums["acc_mem_e"]
-    if len(memories) != len(members) or sorted(members.values()) != \
-            [int(cells[0]) for cells in memories]:
-        raise CheckError("%s: access memories of the note and the package differ" % source)
+    # The completion's counter list and the access-counter section name the same counters
+    members = enums["acc_counter_e"]
+    for header in (["m", "name", "counts"], ["m", "counter", "wrappers"]):
+        listed = {}
+        for cells in find_table(tables, header):
+            if cells[0]:
+                listed["ACC_" + plain(cells[1])] = int(cells[0])
+        if listed != members:
+            raise CheckError("%s: counters of the table '%s' and the package acc_counter_e "
+                             "differ" % (source, ", ".join(header)))
     for member, value in members.items():
-        expect.add("STN_" + member, value, "package acc_mem_e")
+        expect.add("STN_" + member, value, "package acc_counter_e")
 
 
 # HEADER

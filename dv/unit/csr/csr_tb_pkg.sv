@@ -24,7 +24,7 @@ package csr_tb_pkg;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam int SLOTS = 16;
   localparam int WORDS = 16;
-  localparam int CMPL_USED_WORDS = 10;
+  localparam int CMPL_USED_WORDS = CMPL_ACC_BASE + ACC_COUNTERS;
 
   // TS 36.212 Table 5.1.4-1
   localparam int LTE_PERM[32] = '{

@@ -47,6 +47,11 @@ module tb_stn_llrmem;
   logic                                     wr_idle;
   logic                                     hold_overflow;
   logic       [TAIL_VALUES-1:0][  CH_W-1:0] tail;
+  logic                                     rd_extrinsic;
+  logic       [    2*LANES-1:0]             acc_llr_rd;
+  logic       [    2*LANES-1:0]             acc_llr_wr;
+  logic       [    2*LANES-1:0]             acc_extr_rd;
+  logic       [    2*LANES-1:0]             acc_extr_wr;
 
   stn_llrmem u_dut (
       .i_clk          (clk),
@@ -68,6 +73,7 @@ module tb_stn_llrmem;
       .i_rd_row       (rd_row),
       .i_rd_row_nat   (rd_row_nat),
       .i_rd_bank      (rd_bank),
+      .i_rd_extrinsic (rd_extrinsic),
       .o_rd_valid     (out_valid),
       .o_rd_data      (out_data),
       .i_wr_valid     (wr_valid),
@@ -76,7 +82,11 @@ module tb_stn_llrmem;
       .i_wr_data      (wr_data),
       .o_wr_idle      (wr_idle),
       .o_hold_overflow(hold_overflow),
-      .o_tail         (tail)
+      .o_tail         (tail),
+      .o_acc_llr_rd   (acc_llr_rd),
+      .o_acc_llr_wr   (acc_llr_wr),
+      .o_acc_extr_rd  (acc_extr_rd),
+      .o_acc_extr_wr  (acc_extr_wr)
   );
 
   // QPP ADDRESS SOURCE
@@ -220,6 +230,7 @@ module tb_stn_llrmem;
   int unsigned word2_reads_dec1;
   int unsigned word2_reads_dec2;
   int unsigned extr_writes;
+  int unsigned first_pass_reads;
   int unsigned write_cycles;
 
   function automatic void check(bit condition, string what);
@@ -322,14 +333,22 @@ module tb_stn_llrmem;
             word2_rd_cs[!dec_set] == '0,
           "parity-2 reads in the second decoder only");
       for (int b = 0; b < LANES; b++) begin
-        check(extr_rd_cs[b] == (rd_valid ? (rd_row[0] ? 2'b10 : 2'b01) : 2'b00), $sformatf(
-              "extrinsic read on one half of bank %0d", b));
+        check(extr_rd_cs[b] == (rd_valid && rd_extrinsic ? (rd_row[0] ? 2'b10 : 2'b01) : 2'b00),
+              $sformatf("extrinsic read on one half of bank %0d", b));
         check((extr_rd_cs[b] & extr_wr_cs[b]) == '0, "read and write on one half-bank");
       end
       check(word1_wr_cs[!load_set] == '0 && word2_wr_cs[!load_set] == '0,
             "load writes the load set only");
       check(word1_wr_cs[load_set] == ld1_valid && word2_wr_cs[load_set] == ld2_valid,
             "load chip selects follow the load ports");
+      check(
+          acc_llr_rd == {word2_rd_cs[0] | word2_rd_cs[1], word1_rd_cs[0] | word1_rd_cs[1]} &&
+            acc_llr_wr == {word2_wr_cs[0] | word2_wr_cs[1], word1_wr_cs[0] | word1_wr_cs[1]} &&
+            acc_extr_rd == extr_rd_cs && acc_extr_wr == extr_wr_cs,
+          "access strobes follow the chip selects");
+      if (rd_valid && !rd_extrinsic) begin
+        first_pass_reads++;
+      end
       if (rd_valid) begin
         if (rd_interleave) begin
           word2_reads_dec2 += ones(8'(word2_rd_cs));
@@ -354,7 +373,7 @@ module tb_stn_llrmem;
           expected.data[t].apriori = model_extr[bank][rd_row].extrinsic;
           expected.data[t].hard = model_extr[bank][rd_row].hard;
           expected.data[t].decided = model_extr[bank][rd_row].decided;
-          expected.extr_known[t] = model_extr_known[bank][rd_row];
+          expected.extr_known[t] = model_extr_known[bank][rd_row] && rd_extrinsic;
         end
         expected_reads.push_back(expected);
 
@@ -560,6 +579,7 @@ module tb_stn_llrmem;
     for (int h = 1; h <= HALF_ITERATIONS && !abort; h++) begin
       int window;
       window = seg_len < WIN_LEN ? seg_len : WIN_LEN;
+      rd_extrinsic = (h != 1);
       half_iteration(k, h % 2 == 0, window + 1 + $urandom_range(6), $urandom_range(1) ? 0 : 20);
     end
   endtask
@@ -753,6 +773,7 @@ module tb_stn_llrmem;
     ld1_valid = '0;
     ld2_valid = '0;
     tail_valid = 1'b0;
+    rd_extrinsic = 1'b1;
     direct_idle();
     if ($value$plusargs("seed=%d", seed)) begin
       process::self().srandom(seed);
@@ -788,6 +809,9 @@ module tb_stn_llrmem;
       $display("K = %0d decoded from set %0d: %0d passed, %0d failed", jobs[n], n % 2, passed,
                failed);
     end
+
+    check(first_pass_reads != 0, "first half-iterations read no extrinsic word");
+    rd_extrinsic = 1'b1;
 
     // Directed reads stay inside a fully loaded set
     load_llr_set(0, 6144);

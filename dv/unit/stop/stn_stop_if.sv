@@ -52,4 +52,10 @@ interface stn_stop_if (
   logic                         out_last;
   logic                         out_done;
 
+  // SIGN RULE AHEAD AND ACCESS STROBES
+  logic                         sign_due;
+  logic [LANES-1:0]             acc_hard_wr;
+  logic                         acc_sweep_rd;
+  logic                         acc_out_rd;
+
 endinterface

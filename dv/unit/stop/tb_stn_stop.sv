@@ -43,6 +43,7 @@ module tb_stn_stop;
       .o_verdict_buf  (bus.verdict_buf),
       .o_verdict_stop (bus.verdict_stop),
       .o_verdict_crc  (bus.verdict_crc),
+      .o_sign_due     (bus.sign_due),
       .i_out_start    (bus.out_start),
       .i_out_buf      (bus.out_buf),
       .i_out_k        (bus.out_k),
@@ -51,8 +52,30 @@ module tb_stn_stop;
       .i_out_ready    (bus.out_ready),
       .o_out_data     (bus.out_data),
       .o_out_last     (bus.out_last),
-      .o_out_done     (bus.out_done)
+      .o_out_done     (bus.out_done),
+      .o_acc_hard_wr  (bus.acc_hard_wr),
+      .o_acc_sweep_rd (bus.acc_sweep_rd),
+      .o_acc_out_rd   (bus.acc_out_rd)
   );
+
+  // ACCESS STROBES AGAINST THE RAM PINS
+  logic [1:0][LANES-1:0] ram_rd;
+  logic [1:0][LANES-1:0] ram_wr;
+
+  for (genvar b = 0; b < 2; b++) begin : g_pin_buffer
+    for (genvar bank = 0; bank < LANES; bank++) begin : g_pin_bank
+      assign ram_rd[b][bank] = u_dut.g_buffer[b].g_bank[bank].u_ram.i_rd;
+      assign ram_wr[b][bank] = u_dut.g_buffer[b].g_bank[bank].u_ram.i_wr;
+    end
+  end
+
+  a_hard_write_strobes :
+  assert property (@(posedge clk) bus.acc_hard_wr == (ram_wr[0] | ram_wr[1]) &&
+      (ram_wr[0] & ram_wr[1]) == '0);
+
+  a_read_strobes :
+  assert property (@(posedge clk)
+      32'(bus.acc_sweep_rd) + 32'(bus.acc_out_rd) == $countones(ram_rd));
 
   // SEQUENCE
   initial begin
