@@ -156,7 +156,9 @@ module stn_tb_axi_checker
   // A command is one run of bytes of one ID, split into bursts. A burst that starts at the
   // byte after the last byte of the previous burst of its ID goes on with that command, so
   // the previous burst must have ended at lane 7. Two commands of one ID whose runs touch
-  // inside a word would look like one, and no test writes them.
+  // inside a word would look like one. Soft-buffer walks do that at k0 when a job makes
+  // several walks, so ID 2 is left to the memory model, which checks each of its beats
+  // against the two runs of the job's soft buffer.
   typedef struct {
     logic [AXI_ID_W-1:0]   id;
     logic [AXI_ADDR_W-1:0] addr;
@@ -184,7 +186,8 @@ module stn_tb_axi_checker
         burst = aw_pending.pop_front();
         start = burst.addr + AXI_ADDR_W'(low_lane(w_pending[0]));
         for (int beat = 0; beat < burst.beats - 1; beat++) void'(w_pending.pop_front());
-        if (run_open[burst.id] && start == run_end[burst.id] && start[2:0] != 3'd0) begin
+        if (run_open[burst.id] && start == run_end[burst.id] && start[2:0] != 3'd0
+            && burst.id != AXI_ID_W'(STREAM_SB_WR)) begin
           violation("WSTRB of a command partial at a burst boundary", $sformatf(
                     "ID %0d burst at %08h goes on from byte %08h", burst.id, burst.addr,
                     run_end[burst.id]));

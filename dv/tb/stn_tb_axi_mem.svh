@@ -253,7 +253,7 @@ class stn_tb_axi_mem;
         windows.check_strobe(b.id, addr, beat.strb);
         for (int lane = 0; lane < 8; lane++) begin
           if (beat.strb[lane]) begin
-            windows.check_write(b.id, addr + 32'(lane), cycle);
+            windows.check_write(b.id, addr + 32'(lane), cycle, beat.data[8*lane+:8]);
             write_byte(addr + 32'(lane), beat.data[8*lane+:8]);
           end
         end

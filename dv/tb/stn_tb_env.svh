@@ -76,32 +76,42 @@ class stn_tb_env;
   function void place(stn_tb_job j);
     int out_span = (j.out_bytes() + 7) / 8 * 8 + 8;
     int sb_span = (int'(j.d.ncb) + 7) / 8 * 8 + 8;
-    j.d.llr_addr = alloc(int'(j.d.e));
+    j.d.llr_addr = alloc(j.in_bytes());
     j.d.out_addr = alloc(out_span);
     random_bytes(j.out_init, out_span);
+    j.d.tag = {8'(j.num), 24'(rng.next32())};
+    if (j.sb_placed) return;
     j.d.sb_in_addr = UNMAPPED_BASE + 32'(8 * range(0, 1 << 20));
-    if (j.d.sb_write) begin
+    if (j.d.sb_write && !j.is_encode()) begin
       j.d.sb_out_addr = alloc(sb_span);
       random_bytes(j.sb_init, sb_span);
     end else begin
       j.d.sb_out_addr = UNMAPPED_BASE + 32'(8 * range(0, 1 << 20));
     end
-    j.d.tag = {8'(j.num), 24'(rng.next32())};
+    // A HARQ job of its own combines with random bytes, -128 and values beyond 31 among them
+    if (j.d.harq && !j.is_encode()) begin
+      j.d.sb_in_addr = alloc(sb_span);
+      random_bytes(j.sb_in_init, sb_span);
+      j.sb_old = new[int'(j.d.ncb)];
+      foreach (j.sb_old[i]) j.sb_old[i] = j.sb_in_init[i];
+    end
   endfunction
 
-  // LLRs into memory, with junk in the rest of the last word
+  // Input bytes into memory, with junk in the rest of the last word
   function void load(stn_tb_job j);
     byte junk[];
     mem.write_bytes(j.d.llr_addr, j.llr);
     random_bytes(junk, 8);
     for (int i = j.llr.size(); i % 8 != 0; i++) mem.write_byte(j.d.llr_addr + 32'(i), junk[i%8]);
     mem.write_bytes(j.d.out_addr, j.out_init);
-    if (j.d.sb_write) mem.write_bytes(j.d.sb_out_addr, j.sb_init);
+    if (j.sb_init.size() != 0) mem.write_bytes(j.d.sb_out_addr, j.sb_init);
+    if (j.sb_in_init.size() != 0) mem.write_bytes(j.d.sb_in_addr, j.sb_in_init);
   endfunction
 
   function void expect_result(stn_tb_job j);
     j.perm = perm;
-    j.exp = stn_job_model::run(j.d, j.perm, j.llr);
+    if (j.is_encode()) stn_tb_expect::encode(j);
+    else stn_tb_expect::decode(j);
   endfunction
 
   // A valid job: channel data, placement and the model's answer
@@ -110,14 +120,32 @@ class stn_tb_env;
     prepare_sent(j);
   endfunction
 
-  // The same for a job whose channel bytes are made
+  // The same for a job whose channel bytes are made. A HARQ job's old soft buffer is
+  // known only after placement, so the answer comes last.
   function void prepare_sent(stn_tb_job j);
-    expect_result(j);
     place(j);
+    expect_result(j);
     load(j);
-    if (stn_param_check::check(j.d) != STATUS_OK) begin
-      stn_tb_report::fail(j.num, "generated job", "valid", stn_param_check::violation(j.d));
+    if (j.exp.status != STATUS_OK) begin
+      stn_tb_report::fail(j.num, "generated job", "valid", j.is_encode() ? "refused"
+                          : stn_param_check::violation(j.d));
     end
+  endfunction
+
+  // An encode job: information bits with a CRC, packed into the input format with junk in
+  // the padding bits of the last byte
+  function void prepare_encode(stn_tb_job j);
+    process p = process::self();
+    int count = int'(j.d.k) - int'(j.d.f);
+    p.srandom(j.seed);
+    stn_channel::make_block(int'(j.d.k), int'(j.d.f), count > 24 ? 24 : 0, 'h864CFB, j.info);
+    j.info_bytes(j.llr);
+    for (int n = count; n < 8 * j.llr.size(); n++) begin
+      byte value = j.llr[n/8];
+      value[n%8] = rng.next32() % 2;
+      j.llr[n/8] = value;
+    end
+    prepare_sent(j);
   endfunction
 
   // A job that should fail at dispatch, with filler LLRs
@@ -132,10 +160,23 @@ class stn_tb_env;
   endfunction
 
   function void inject(stn_tb_job j, stn_pkg::stream_e stream, bit [31:0] addr, bit decerr);
+    status_e status = status_e'(8'h10 + 8'(stream));
     mem.arm(stream inside {STREAM_LLR_RD, STREAM_SB_RD, STREAM_ENC_RD}, int'(stream), addr,
             decerr ? 2'b11 : 2'b10);
-    j.exp = stn_job_model::axi_error(j.d, stream);
+    if (j.is_encode()) begin
+      if (!(stream inside {STREAM_ENC_RD, STREAM_ENC_WR})) begin
+        stn_tb_report::fail(j.num, "fault injection", "encoder stream", stream.name());
+      end
+      j.exp = stn_tb_expect::encode_error(j, status);
+    end else if (stream == STREAM_SB_RD && !j.d.harq && j.walks > 1) begin
+      // Repeated walks read the soft-buffer output back
+      j.exp = stn_job_model::failed(j.d, status);
+    end else begin
+      j.exp = stn_job_model::axi_error(j.d, stream);
+    end
     if (j.exp == null) stn_tb_report::fail(j.num, "fault injection", "stream in use", "unused");
+    foreach (j.acc_exp[m]) j.acc_exp[m] = 0;
+    j.dropped_max = 0;
     stn_tb_cover::hit($sformatf("fault_%s%s", stream.name(), decerr ? "_decerr" : "_slverr"));
   endfunction
 
@@ -163,7 +204,13 @@ class stn_tb_env;
     write_descriptor(j, at_once);
     j.blocked = halts.size() != 0;
     if (j.exp.halt) halts.push_back(j.seq);
-    if (!j.dispatch_error()) begin
+    if (!j.dispatch_error() && j.is_encode()) begin
+      void'(windows.add(j.num, STREAM_ENC_RD, j.d.llr_addr,
+                        j.d.llr_addr + 32'((j.in_bytes() + 7) / 8 * 8), j.blocked));
+      void'(windows.add(j.num, STREAM_ENC_WR, j.d.out_addr, j.d.out_addr + 32'(j.out_bytes()),
+                        j.blocked));
+    end else if (!j.dispatch_error()) begin
+      int sb_words = (int'(j.d.ncb) + 7) / 8 * 8;
       void'(windows.add(j.num, STREAM_LLR_RD, j.d.llr_addr,
                         j.d.llr_addr + 32'((int'(j.d.e) + 7) / 8 * 8), j.blocked));
       void'(windows.add(j.num, STREAM_DEC_WR, j.d.out_addr, j.d.out_addr + 32'(j.out_bytes()),
@@ -172,6 +219,15 @@ class stn_tb_env;
         w = windows.add(j.num, STREAM_SB_WR, j.d.sb_out_addr, j.d.sb_out_addr + 32'(j.d.ncb),
                         j.blocked);
         w.split = stn_rm_model::k0(int'(j.d.k), int'(j.d.ncb), int'(j.d.rv));
+        w.expected_strobes = j.walks * int'(j.d.ncb);
+      end
+      if (j.d.harq) begin
+        void'(windows.add(j.num, STREAM_SB_RD, j.d.sb_in_addr, j.d.sb_in_addr + 32'(sb_words),
+                          j.blocked));
+      end
+      if (j.d.sb_write && j.walks > 1) begin
+        void'(windows.add(j.num, STREAM_SB_RD, j.d.sb_out_addr, j.d.sb_out_addr + 32'(sb_words),
+                          j.blocked));
       end
     end
     jobs.push_back(j);
@@ -288,11 +344,15 @@ class stn_tb_env;
     $display("HALT after job %0d index %0d, DISPATCH_IDX %0d", h.num, h.index, halt_dispatch_idx);
   endtask
 
+  // Soft buffers that a test placed belong to a HARQ chain and stay
   function void release_job(stn_tb_job j);
     windows.remove_job(j.num);
-    mem.free(j.d.llr_addr, int'(j.d.e));
+    if (j.keep) return;
+    mem.free(j.d.llr_addr, j.in_bytes());
     mem.free(j.d.out_addr, j.out_init.size());
-    if (j.d.sb_write) mem.free(j.d.sb_out_addr, j.sb_init.size());
+    if (j.sb_placed) return;
+    if (j.sb_init.size() != 0) mem.free(j.d.sb_out_addr, j.sb_init.size());
+    if (j.sb_in_init.size() != 0) mem.free(j.d.sb_in_addr, j.sb_in_init.size());
   endfunction
 
   task drain(int max_cycles);

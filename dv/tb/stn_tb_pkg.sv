@@ -7,8 +7,10 @@ package stn_tb_pkg;
   `include "stn_tb_axi_mem.svh"
   `include "stn_tb_axil_host.svh"
   `include "stn_tb_job.svh"
+  `include "stn_tb_expect.svh"
   `include "stn_tb_scoreboard.svh"
   `include "stn_tb_env.svh"
   `include "stn_tb_tests.svh"
+  `include "stn_tb_feature_tests.svh"
 
 endpackage

@@ -13,7 +13,7 @@ class stn_tb_tests;
     this.latency_file = latency_file;
   endfunction
 
-  task run(string name);
+  virtual task run(string name);
     case (name)
       "k40": k40();
       "crc_both_buffers": crc_both_buffers();
@@ -434,15 +434,14 @@ class stn_tb_tests;
       bad.push_back(bad_qpp(k, f1, f2));
     end
 
-    // Features not built
-    j = bad_job("encode job");
+    // Encode job with E zero, early state decision from iteration 0
+    j = bad_job("encode job with E zero");
     j.d.job_type = JOB_ENCODE;
+    j.d.e = '0;
     bad.push_back(j);
-    j = bad_job("HARQ");
-    j.d.harq = 1'b1;
-    bad.push_back(j);
-    j = bad_job("early state decision");
+    j = bad_job("early state decision from iteration 0");
     j.d.esd_en = 1'b1;
+    j.d.esd_start = '0;
     bad.push_back(j);
 
     // Block size and filler
@@ -529,12 +528,18 @@ class stn_tb_tests;
     j.d.sb_out_addr += 1;
     env.load_invalid(j);
     bad.push_back(j);
+    j = bad_job("soft-buffer input not aligned, with HARQ");
+    j.d.harq = 1'b1;
+    env.place(j);
+    j.d.sb_in_addr += 4;
+    env.load_invalid(j);
+    bad.push_back(j);
     j = bad_job("K not in the table, with SB_WRITE");
     j.d.sb_write = 1'b1;
     j.d.k = K_W'(44);
     env.prepare_invalid(j);
     bad.push_back(j);
-    for (int i = bad.size() - 4; i < bad.size(); i++) env.expect_result(bad[i]);
+    for (int i = bad.size() - 5; i < bad.size(); i++) env.expect_result(bad[i]);
 
     // Each case must be an error for the model as well
     foreach (bad[i]) begin

@@ -8,7 +8,7 @@ module stn_tb_top;
   logic       clk;
   longint     max_cycles;
   stn_tb_env  env;
-  stn_tb_tests tests;
+  stn_tb_feature_tests tests;
 
   stn_tb_axil_if axil (.i_clk(clk));
   stn_tb_axi_if axi (.i_clk(clk));
@@ -32,6 +32,7 @@ module stn_tb_top;
   stn_top u_dut (
     .i_clk         (clk),
     .i_rst_n       (axil.rst_n),
+    .i_test_mode   (1'b0),
     .i_axil_awvalid(axil.awvalid),
     .o_axil_awready(axil.awready),
     .i_axil_awaddr (axil.awaddr),
@@ -106,6 +107,7 @@ module stn_tb_top;
     if (!$value$plusargs("JOBS=%d", jobs)) jobs = 20;
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 4000000;
     if (!$value$plusargs("LATENCY_FILE=%s", latency_file)) latency_file = "";
+    void'($value$plusargs("CASE_LIMIT=%d", stn_tb_report::print_limit));
     stn_tb_report::test_name = test_name;
     stn_tb_report::seed = seed;
 

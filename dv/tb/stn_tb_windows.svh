@@ -8,6 +8,9 @@ class stn_tb_window;
   int              split;  // a second run starts here (soft buffer from k0), 0 if none
   string           held_access;  // first access while blocked, "" if none
   bit              written[];  // strobed bytes of a write window
+  byte             image[];  // last value strobed into each byte
+  int              strobes;  // byte writes so far
+  int              expected_strobes;  // byte writes the job makes, 0 if not counted
 
   function bit all_written();
     foreach (written[i]) if (!written[i]) return 1'b0;
@@ -30,7 +33,10 @@ class stn_tb_windows;
     w.lo = lo;
     w.hi = hi;
     w.blocked = blocked;
-    if (id != int'(STREAM_LLR_RD)) w.written = new[hi - lo];
+    if (!(id inside {STREAM_LLR_RD, STREAM_SB_RD, STREAM_ENC_RD})) begin
+      w.written = new[hi - lo];
+      w.image = new[hi - lo];
+    end
     list.push_back(w);
     return w;
   endfunction
@@ -108,7 +114,7 @@ class stn_tb_windows;
     bit [7:0]     lanes;
     if (strb == '0) return;
     while (!strb[first[2:0]]) first++;
-    w = find(id, first, first + 1);
+    w = find_write(id, first);
     if (w == null) return;
     if (w.split == 0) begin
       lanes = run_lanes(word, w.lo, w.hi);
@@ -123,8 +129,20 @@ class stn_tb_windows;
     end
   endfunction
 
-  function void check_write(int id, bit [31:0] addr, longint cycle);
-    stn_tb_window w = find(id, addr, addr + 1);
+  // Windows of one ID can overlap when HARQ jobs share a soft buffer. Loads run one at a
+  // time in ring order, so a write belongs to the earliest job that still has writes to make.
+  function stn_tb_window find_write(int id, bit [31:0] addr);
+    stn_tb_window last;
+    foreach (list[i]) begin
+      if (list[i].id != id || addr < list[i].lo || addr >= list[i].hi) continue;
+      if (list[i].expected_strobes == 0 || list[i].strobes < list[i].expected_strobes) return list[i];
+      last = list[i];
+    end
+    return last;
+  endfunction
+
+  function void check_write(int id, bit [31:0] addr, longint cycle, byte value);
+    stn_tb_window w = find_write(id, addr);
     if (w == null) begin
       stn_tb_report::fail(-1, $sformatf("write ID %0d", id), "inside a buffer of a queued job",
                           $sformatf("byte 0x%08h", addr));
@@ -132,5 +150,7 @@ class stn_tb_windows;
     end
     if (w.blocked) note_held(w, $sformatf("write ID %0d at 0x%08h", id, addr), cycle);
     w.written[addr-w.lo] = 1'b1;
+    w.image[addr-w.lo] = value;
+    w.strobes++;
   endfunction
 endclass

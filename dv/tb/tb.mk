@@ -16,6 +16,8 @@ TB_MODEL_SOURCES := dv/model/stn_model_pkg.sv
 TB_SOURCES := $(TB_DIR)/stn_tb_pkg.sv $(TB_DIR)/stn_tb_axil_if.sv $(TB_DIR)/stn_tb_axi_if.sv \
   $(TB_DIR)/stn_tb_axi_checker.sv $(TB_DIR)/stn_tb_top.sv
 TB_DEPS := $(TB_DIR)/tb.mk $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh dv/model/*.sv dv/model/*.svh rtl/*/*.sv rtl/*/*.f)
+TB_SOURCES += dv/unit/esd/stn_esd_props.sv dv/unit/esd/stn_esd_bind.sv
+TB_DEPS += dv/unit/esd/stn_esd_props.sv dv/unit/esd/stn_esd_bind.sv
 
 TB_DUT_SOURCES := -f $(TB_TOP_LIST) $(TB_MODEL_SOURCES)
 
@@ -25,7 +27,7 @@ TB_VFLAGS := $(VFLAGS_COMMON) --binary --top-module stn_tb_top -Wno-lint -Wno-st
   --build-jobs $(TB_PARALLEL)
 TB_RUN := $(TB_DIR)/run_list.sh
 
-.PHONY: tb-build test-top latency
+.PHONY: tb-build test-top latency latency-enc
 
 $(TB_SIM): $(TB_DEPS)
 	@mkdir -p $(TB_OUT)
@@ -43,6 +45,15 @@ latency: $(TB_SIM)
 	@mkdir -p $(BUILD)/tb
 	$(TB_SIM) +TEST=latency +SEED=1 +JOBS=6 +verilator+seed+1 +verilator+rand+reset+2 \
 	  +STN_QPP_TABLE=$(TB_QPP) +LATENCY_FILE=$(BUILD)/tb/latency.txt | tee $(TB_OUT)/latency.log
+	$(TB_SIM) +TEST=latency_harq +SEED=1 +JOBS=6 +verilator+seed+1 +verilator+rand+reset+2 \
+	  +STN_QPP_TABLE=$(TB_QPP) +LATENCY_FILE=$(BUILD)/tb/latency.txt | tee $(TB_OUT)/latency_harq.log
 	@grep -q "TEST latency SEED 1: PASS" $(TB_OUT)/latency.log
+	@grep -q "TEST latency_harq SEED 1: PASS" $(TB_OUT)/latency_harq.log
+
+latency-enc: $(TB_SIM)
+	@mkdir -p $(BUILD)/tb
+	$(TB_SIM) +TEST=latency_enc +SEED=1 +JOBS=4 +verilator+seed+1 +verilator+rand+reset+2 \
+	  +STN_QPP_TABLE=$(TB_QPP) +LATENCY_FILE=$(BUILD)/tb/latency_enc.txt | tee $(TB_OUT)/latency_enc.log
+	@grep -q "TEST latency_enc SEED 1: PASS" $(TB_OUT)/latency_enc.log
 
 TESTS += test-top
