@@ -117,12 +117,12 @@ class stn_tb_expect;
     int read_high = 0;
     if (j.trace == null) return;
     if (start != 0 && h >= 2 * start + 1) begin
-      stn_half_record before = j.trace.half[h-3];
+      stn_half_record previous = j.trace.half[h-3];
       int read_before = 0;
       int written_before = 0;
-      foreach (before.dstate_reads[t]) begin
-        read_before += before.dstate_reads[t];
-        written_before += before.dstate_writes[t];
+      foreach (previous.dstate_reads[t]) begin
+        read_before += previous.dstate_reads[t];
+        written_before += previous.dstate_writes[t];
       end
       read_low = read_before;
       read_high = read_before + written_before;
