@@ -149,24 +149,21 @@ class stn_access_model;
   endfunction
 
   // Accesses of half-iteration h by class, without its CRC sweep
-  static function void half_iteration(desc_t d, int h, int decided, int words_gained, bit sweep,
-      ref longint unsigned access[ACC_COUNTERS]);
+  static function void half_iteration(desc_t d, int h, int decided, int words_read, int words_gained,
+      bit sweep, ref longint unsigned access[ACC_COUNTERS]);
     longint k;
     longint nw;
-    longint u;
     int start;
     k = longint'(d.k);
     nw = (k / 4 + 31) / 32;
-    u = (k / 4 + 3) / 4;
     start = (d.esd_en && d.esd_start != 0) ? int'(d.esd_start) : 0;
     access[ACC_LLR_RD] += (h % 2 == 1) ? k : 2 * k;
     access[ACC_EXTR_RD] += (h == 1) ? 0 : k;
     access[ACC_EXTR_WR] += k;
     access[ACC_METRIC_RD] += k - longint'(decided);
     access[ACC_METRIC_WR] += k - longint'(decided);
-    if (start != 0 && h >= 2 * start + 1) access[ACC_DECIDED_RD] += 4 * u;
-    if (start != 0 && (h == 2 * start - 1 || h == 2 * start)) access[ACC_DECIDED_WR] += 4 * u;
-    else if (start != 0 && h >= 2 * start + 1) access[ACC_DECIDED_WR] += longint'(words_gained);
+    if (start != 0 && h >= 2 * start + 1) access[ACC_DECIDED_RD] += longint'(words_read);
+    if (start != 0 && h >= 2 * start - 1) access[ACC_DECIDED_WR] += longint'(words_gained);
     access[ACC_BOUNDARY] += 4 * (nw - 1);
     if (h >= 3) access[ACC_BOUNDARY] += 4 * (nw - 1);
     access[ACC_HARD] += k;
@@ -178,6 +175,7 @@ class stn_access_model;
     longint unsigned dropped[ACC_COUNTERS];
     stn_half_record  record;
     int              decided;
+    int              read;
     int              gained;
     int              h_last;
     int              u;
@@ -186,12 +184,14 @@ class stn_access_model;
     foreach (trace.half[i]) begin
       record = trace.half[i];
       decided = 0;
+      read = 0;
       gained = 0;
       for (int t = 0; t < 4; t++) begin
         decided += int'(d.k) / 4 - record.metric_stages[t];
+        read += record.dstate_reads[t];
         gained += record.dstate_writes[t];
       end
-      half_iteration(d, record.h, decided, gained, 1'b1, result.access);
+      half_iteration(d, record.h, decided, read, gained, 1'b1, result.access);
     end
     result.access[ACC_HARD] += longint'(sweep_words(int'(d.k), int'(d.f)));
 
@@ -201,7 +201,7 @@ class stn_access_model;
     if (result.stop == STOP_CRC && h_last < 2 * int'(d.iter_limit) && !trace.sign_holds) begin
       foreach (dropped[m]) dropped[m] = 0;
       u = (int'(d.k) / 4 + DSTATE_PER_WORD - 1) / DSTATE_PER_WORD;
-      half_iteration(d, h_last + 1, 0, 4 * u, 1'b0, dropped);
+      half_iteration(d, h_last + 1, 0, 4 * u, 4 * u, 1'b0, dropped);
       foreach (dropped[m]) result.dropped_max += dropped[m];
     end
   endfunction

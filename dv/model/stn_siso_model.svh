@@ -246,10 +246,19 @@ class stn_siso_model;
     esd_active = decide;
     dbase = dec * k;
     if (first_decide) for (int stage = 0; stage < k; stage++) decided[dbase + stage] = -1;
+    // Only words that already hold a decision of this job are read
     if (decide) begin
-      foreach (word_gained[i]) word_gained[i] = first_decide;
+      foreach (word_gained[i]) word_gained[i] = 1'b0;
       for (int t = 0; t < 4; t++) begin
-        dstate_reads[t] = first_decide ? 0 : words;
+        for (int i = 0; i < words; i++) begin
+          for (int stage = t * w + DSTATE_PER_WORD * i;
+               stage < t * w + DSTATE_PER_WORD * (i + 1) && stage < (t + 1) * w; stage++) begin
+            if (decided[dbase + stage] >= 0) begin
+              dstate_reads[t]++;
+              break;
+            end
+          end
+        end
       end
     end
 

@@ -1053,6 +1053,8 @@ module tb_stn_model;
     bit            max_log;
     int            own;
     bit            word_gain;
+    bit            word_used;
+    int            used_words;
     k = int'(d.k);
     w = k / 4;
     start = int'(d.esd_start);
@@ -1093,14 +1095,18 @@ module tb_stn_model;
       decided = 0;
       for (int t = 0; t < 4; t++) begin
         gained = 0;
+        used_words = 0;
         segment_decided = 0;
         for (int i = 0; i < (w + 3) / 4; i++) begin
           word_gain = 1'b0;
+          word_used = 1'b0;
           for (int j = 4 * i; j < 4 * i + 4 && j < w; j++) begin
             now = siso.decided_state(dec, t * w + j);
             if (now >= 0 && earlier[dec][t * w + j] < 0) word_gain = 1'b1;
+            if (earlier[dec][t * w + j] >= 0) word_used = 1'b1;
           end
           if (word_gain) gained++;
+          if (word_used) used_words++;
         end
         for (int j = 0; j < w; j++) begin
           position = t * w + j;
@@ -1139,10 +1145,11 @@ module tb_stn_model;
         end
         expect_true(siso.metric_stages[t] == w - segment_decided,
                     $sformatf("h %0d engine %0d metric stages %0d, decided %0d", h, t, siso.metric_stages[t], segment_decided));
-        expect_true(siso.dstate_writes[t] == ((h < 2 * start - 1) ? 0 : (h <= 2 * start) ? (w + 3) / 4 : gained),
+        expect_true(siso.dstate_writes[t] == ((h < 2 * start - 1) ? 0 : gained),
                     $sformatf("h %0d engine %0d decided-state writes %0d, expected %0d", h, t, siso.dstate_writes[t], gained));
-        expect_true(siso.dstate_reads[t] == ((h < 2 * start + 1) ? 0 : (w + 3) / 4),
-                    $sformatf("h %0d engine %0d decided-state reads %0d", h, t, siso.dstate_reads[t]));
+        expect_true(siso.dstate_reads[t] == ((h < 2 * start + 1) ? 0 : used_words),
+                    $sformatf("h %0d engine %0d decided-state reads %0d, expected %0d", h, t, siso.dstate_reads[t],
+                              used_words));
       end
       expect_true(siso.metric_stages.sum() == k - decided,
                   $sformatf("h %0d metric stages %0d, decided %0d", h, siso.metric_stages.sum(), decided));
@@ -1415,7 +1422,8 @@ module tb_stn_model;
                 "first half-iteration independent of the previous job");
     expect_true(used.decided_total == fresh.decided_total && used.decided_new == used.decided_total, "decisions start clean");
     for (int t = 0; t < 4; t++)
-      expect_true(used.dstate_reads[t] == 0 && used.dstate_writes[t] == (k / 4 + 3) / 4, "first with decisions writes every word");
+      expect_true(used.dstate_reads[t] == 0 && used.dstate_writes[t] == fresh.dstate_writes[t],
+                  "first with decisions reads nothing and writes only words with decisions");
     for (int j = 0; j < k; j++) expect_true(changed[0][j], "changed forced");
 
     // the same job twice gives the same result
@@ -1439,8 +1447,11 @@ module tb_stn_model;
       r = stn_job_model::run(d, std_perm, llr);
       if (r.trace.half[0].decided_new > 0 && r.crc == CRC_FAIL) begin
         found++;
-        expect_true(r.stop == STOP_LIMIT && r.half_iters == 4 && r.dropped_max == 0 && r.access[ACC_DECIDED_RD] == 2 * 264
-                    && r.access[ACC_DECIDED_WR] >= 2 * 264 && r.decoded.size() == 132,
+        // half-iterations 3 and 4 read the words that 1 and 2 wrote
+        expect_true(r.stop == STOP_LIMIT && r.half_iters == 4 && r.dropped_max == 0
+                    && r.access[ACC_DECIDED_RD] > 0
+                    && r.access[ACC_DECIDED_RD] == r.trace.half[0].dstate_writes.sum() + r.trace.half[1].dstate_writes.sum()
+                    && r.access[ACC_DECIDED_WR] >= r.access[ACC_DECIDED_RD] && r.decoded.size() == 132,
                     $sformatf("seed %0d: %s", seed, r.describe()));
       end
     end
@@ -1463,6 +1474,7 @@ module tb_stn_model;
     byte           sent[];
     longint unsigned sum_decided;
     longint unsigned sum_gained;
+    longint unsigned sum_first;
 
     // K 40, F 8, L 8, two iterations without stopping: W 10, NW 1, R 4
     d = make_desc(40, 8, stn_rm_model::max_e(40, 8, 192), 192, 0, 1'b0, 16, 2, 1'b0, 0, 8, 'h07);
@@ -1499,15 +1511,18 @@ module tb_stn_model;
     d.esd_start = 2;
     d.esd_threshold = 8'd20;
     r = decode_block(d, -2.0, 321, sent);
+    // Half-iterations 5 and 6 read the words that 3 and 4 wrote
     sum_decided = 0;
     sum_gained = 0;
+    sum_first = 0;
     foreach (r.trace.half[i]) begin
       sum_decided += r.trace.half[i].decided_total;
-      if (r.trace.half[i].h >= 5) sum_gained += r.trace.half[i].dstate_writes.sum();
+      sum_gained += r.trace.half[i].dstate_writes.sum();
+      if (r.trace.half[i].h <= 4) sum_first += r.trace.half[i].dstate_writes.sum();
     end
-    expect_true(sum_decided > 0 && sum_gained > 0, "decisions from iteration 2");
+    expect_true(sum_decided > 0 && sum_gained > sum_first && sum_first > 0, "decisions from iteration 2");
     expect_counts(r, '{1056 * 9, 3 * 1056, 1056 * 5, 1056 * 6, 1056 * 6 - sum_decided, 1056 * 6 - sum_decided,
-                       2 * 264, 2 * 264 + sum_gained, 4 * 8 * 10, 1056 * 6 + 36 * 7}, "K 1056 ESD from 2");
+                       sum_first, sum_gained, 4 * 8 * 10, 1056 * 6 + 36 * 7}, "K 1056 ESD from 2");
 
     // three walks write the LLR set three times
     d = make_desc(40, 0, 300, 192, 0, 1'b0, 16, 1, 1'b0, 0, 0, 0);
