@@ -17,9 +17,9 @@ The file list is ``rtl/prim/prim.f``, with ``stn_prim_pkg`` first.
      - ``DEPTH``, ``WIDTH``
      - Single-port RAM, bit write mask, one-cycle read latency
    * - ``stn_ram_2p``
-     - ``DEPTH``, ``WIDTH``
-     - One write port and one read port, bit write mask, one-cycle read
-       latency
+     - ``DEPTH``, ``WIDTH``, ``BIT_MASK``
+     - One write port and one read port, one-cycle read latency. Whole-word
+       writes, or a bit write mask with ``BIT_MASK`` set
    * - ``stn_clkgate``
      -
      - Glitch-free clock gate with test enable
@@ -30,8 +30,9 @@ The file list is ``rtl/prim/prim.f``, with ``stn_prim_pkg`` first.
      - macro ``DEPTH``, ``WIDTH``
      - Internal to the RAM wrappers. One SG13G2 macro, chosen by shape
 
-The parameter defaults only let a wrapper be linted on its own, and every
-instance sets its size. ``DEPTH`` must be at least 2 for the RAMs and at least
+The size defaults only let a wrapper be linted on its own, and every
+instance sets its size. ``BIT_MASK`` of ``stn_ram_2p`` defaults to 0 because
+every two-port instance of the design writes whole words. ``DEPTH`` must be at least 2 for the RAMs and at least
 1 for the FIFO.
 
 RAM wrappers
@@ -105,6 +106,8 @@ of the wrapper, compiled whenever ``SYNTHESIS`` is not defined.
 * ``stn_ram_2p`` never reads and writes the same address in one cycle
   (``a_no_collision``). The SG13G2 two-port macros have no collision logic,
   so the read data would be undefined.
+* ``stn_ram_2p`` without ``BIT_MASK`` writes only with ``i_wmask`` all ones
+  (``a_whole_word``), because it may be built from macros that have no mask.
 
 Mapping to SG13G2
 -----------------
@@ -114,14 +117,25 @@ of at most 4,096 bits (``FLOP_RAM_MAX_BITS``) stays behavioural and is built
 from flops. The synthesis flow refuses larger memories, so a larger array is
 tiled from SG13G2 SRAM macros, in depth and in width.
 
-* Only macros with a bit mask are candidates: 17 single-port
-  ``RM_IHPSG13_1P_*_bm_bist`` and 8 two-port ``RM_IHPSG13_2P_*_bm_bist``
-  shapes, listed with their datasheet areas in ``stn_prim_pkg``. The
-  ``1P_8192x32``, ``2P_64x32`` and ``2P_64x22`` macros have no mask and are
-  not used.
-* The shape with the smallest total area (tiles times macro area) wins. On a
-  tie the earlier, smaller macro is kept because it spends less energy per
-  access. The choice is a constant function of ``DEPTH`` and ``WIDTH``.
+* The single-port candidates are the 17 ``RM_IHPSG13_1P_*_bm_bist`` shapes,
+  all with a bit mask. The one single-port macro without a mask,
+  ``1P_8192x32``, holds 262,144 bits, more than any single-port array of the
+  design, so it is not offered.
+* The two-port candidates are the 8 ``RM_IHPSG13_2P_*_bm_bist`` shapes and,
+  for a ``stn_ram_2p`` without ``BIT_MASK``, the two 64-word macros without a
+  mask, ``RM_IHPSG13_2P_64x22_c2`` and ``RM_IHPSG13_2P_64x32_c2``. The masked
+  two-port macros are at least 256 words deep, so a 64-word array would leave
+  three quarters of them empty. The shapes and their datasheet areas are in
+  ``stn_prim_pkg``. The 64 x 22 macro has no datasheet in the PDK, and its
+  area is taken from its LEF.
+* For a single-port array the shape with the smallest total area (tiles times
+  macro area) wins, and on a tie the earlier, smaller macro is kept because it
+  spends less energy per access. For a two-port array every shape within 1%
+  of the smallest total area counts as equal, and of those the one with the
+  fewest macros wins, because every macro of a row is enabled on each access.
+  For 64 x 80 this picks three 64 x 32 macros (157,863 um\ :sup:`2`) over four
+  64 x 22 macros (157,536 um\ :sup:`2`). The choice is a constant function of
+  the parameters.
 * Macro depths are powers of two, so the upper address bits select the row
   of macros and the lower bits address inside it. Only the macros of the
   addressed row get their memory enable (``A_MEN``/``B_MEN``), and only in a
@@ -129,14 +143,16 @@ tiled from SG13G2 SRAM macros, in depth and in width.
 * The row of the last read is registered and steers the output multiplexer.
   The macro outputs hold between reads, so ``o_rdata`` holds as in the
   behavioural model. The read latency is one cycle in both.
-* Unused upper bits of the last column of macros are written with mask 0 and
-  never read.
+* Unused upper bits of the last column of macros are written with mask 0, or
+  with zero data in a macro without a mask, and never read.
 * ``A_DLY`` and ``B_DLY`` are tied to 1 and the BIST inputs to 0. Two-port
-  macros write through port A and read through port B.
+  macros write through port A and read through port B, also the 64-word
+  macros, whose two ports can both read and write.
 
-The sizes 1536 x 12, 768 x 10, 96 x 80, 64 x 80 and 32 x 10 are elaborated by
-``make elab-prim``, which also checks their macro counts. The other two rows
-were elaborated the same way on a top with one instance.
+The sizes 1536 x 12, 768 x 10, 96 x 80, 64 x 80 (with and without
+``BIT_MASK``) and 32 x 10 are elaborated by ``make elab-prim``, which also
+checks their macro counts. The macros of the other two rows were read from
+the cell statistics of ``make synth`` (``build/syn/stat_stn_top.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -163,13 +179,17 @@ were elaborated the same way on a top with one instance.
      - 5 x ``RM_IHPSG13_1P_256x16_c2_bm_bist``
      - Boundary metrics (7,680 bits, so macros)
    * - 1P
-     - 384 x 16
-     - 1 x ``RM_IHPSG13_1P_512x16_c2_bm_bist``
-     - Decided-state bank, four stages a word
+     - 768 x 16
+     - 1 x ``RM_IHPSG13_1P_1024x16_c2_bm_bist``
+     - Decided-state memory of both decoders, four stages a word
    * - 2P
      - 64 x 80
-     - 5 x ``RM_IHPSG13_2P_256x16_c2_bm_bist``
-     - State metrics of one engine
+     - 3 x ``RM_IHPSG13_2P_64x32_c2``
+     - State metrics of one engine, whole words
+   * - 2P
+     - 64 x 80, ``BIT_MASK``
+     - 3 x ``RM_IHPSG13_2P_256x32_c2_bm_bist``
+     - No instance, elaborated for the masked rule
    * - 2P
      - 32 x 10
      - Flops
@@ -263,12 +283,14 @@ Verification
 ``make test-prim`` builds four Verilator testbenches in ``build/prim`` with
 ``--assert`` and runs each from a random initial state on fixed seeds.
 
-* ``tb_stn_ram`` runs five single-port and four two-port instances, at the
+* ``tb_stn_ram`` runs five single-port and five two-port instances, at the
   sizes of the table above and at 1536 x 80 (three rows by five columns of
-  macros), 1536 x 10 two-port and 40 x 7. Each instance reads unwritten words,
-  fills and reads back, then runs 20,000 cycles of random reads and writes
-  with random masks, back-to-back accesses to one address and the first and
-  last address. The model tracks which bits have been written and checks
+  macros), 40 x 7, 1536 x 10 and 32 x 10 two-port with ``BIT_MASK``, and
+  40 x 10 and 128 x 40 two-port with whole words (128 x 40 is two rows by two
+  columns of 64 x 22 macros). Each instance reads unwritten words, fills and
+  reads back, then runs 20,000 cycles of random reads and writes, with random
+  masks where the instance has ``BIT_MASK``, back-to-back accesses to one
+  address and the first and last address. The model tracks which bits have been written and checks
   those bits of every read, and checks that ``o_rdata`` holds in every cycle
   without a read. It also fails if every read of an unwritten word returns
   zero, because then the random start is not in effect.
@@ -303,11 +325,11 @@ macro counts of the table above and that no latch was inferred.
      - Failed
    * - ``tb_stn_ram``, behavioural
      - 1, 2
-     - 190,647 each
+     - 210,905 each
      - 0
    * - ``tb_stn_ram``, SRAM macros
      - 1
-     - 190,647
+     - 210,905
      - 0
    * - ``tb_stn_fifo``
      - 1, 2
@@ -317,9 +339,9 @@ macro counts of the table above and that no latch was inferred.
      - 1, 2
      - 80,001 each
      - 0
-   * - Negative runs (rdwr, addr, collision, waddr, raddr, count)
+   * - Negative runs (rdwr, addr, collision, waddr, raddr, mask, count)
      - 1
-     - 6
+     - 7
      - 0
    * - ``elab-prim``
      -

@@ -7,11 +7,11 @@ PNR_BUILD := $(BUILD)/pnr
 SYN_SCRIPTS := syn/synth.tcl
 
 SYN_SOURCES_stn_top := -f rtl/top/stn_top.f
-SYN_SOURCES_stn_siso := rtl/pkg/stn_pkg.sv -f rtl/prim/prim.f -f rtl/siso/siso.f
+SYN_SOURCES_stn_siso := rtl/pkg/stn_pkg.sv -f rtl/prim/prim.f -f rtl/esd/esd.f -f rtl/siso/siso.f
 # File lists may name other lists with -f, one level deep
 SYN_LIST = $(shell awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' $(1))
 SYN_RTL_stn_top := $(call SYN_LIST,rtl/top/stn_top.f)
-SYN_RTL_stn_siso := rtl/pkg/stn_pkg.sv $(call SYN_LIST,rtl/prim/prim.f rtl/siso/siso.f)
+SYN_RTL_stn_siso := rtl/pkg/stn_pkg.sv $(call SYN_LIST,rtl/prim/prim.f rtl/esd/esd.f rtl/siso/siso.f)
 
 .PHONY: synth timing-siso timing pnr-siso pnr syn-pdk
 

@@ -15,7 +15,7 @@ foreach cell {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2} {
 }
 
 # Unit tops are synthesized as separate modules, in parallel processes
-set units {stn_csr stn_dma stn_ratedm stn_llrmem stn_qpp stn_siso stn_stop stn_sched}
+set units {stn_csr stn_dma stn_ratedm stn_enc stn_llrmem stn_qpp stn_esd stn_siso stn_stop stn_sched}
 
 proc unit_modules {} {
   return [lsort [split [string trim [tee -q -s result.string select -list-mod A:keep_hierarchy]] "\n"]]
@@ -150,12 +150,20 @@ if {[info exists ::env(SYN_UNIT)]} {
   read_rtlil $out/elab_$top.rtlil
   set unit [lindex [unit_modules] $::env(SYN_UNIT)]
   hierarchy -top $unit
+
+  # A unit inside this one (the encoder's interleaver, an engine's early
+  # state decision) has its own run, so it stays a black box here
+  set nested [lsearch -all -inline -not -exact [unit_modules] $unit]
+  if {[llength $nested] > 0} {
+    blackbox {*}$nested
+  }
   yosys proc
   flatten
   opt_clean
   check_memories ${top}_unit$::env(SYN_UNIT)
   map_to_cells $unit
-  write_rtlil $out/unit$::env(SYN_UNIT)_$top.rtlil
+  select $unit
+  write_rtlil -selected $out/unit$::env(SYN_UNIT)_$top.rtlil
 
 } else {
 

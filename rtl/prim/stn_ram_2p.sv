@@ -1,7 +1,8 @@
-// Two-port RAM, one write and one read port, bit write mask, one-cycle read latency.
+// Two-port RAM, one write and one read port, optional bit write mask, one-cycle read latency.
 module stn_ram_2p #(
     parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 8
+    parameter int unsigned WIDTH = 8,
+    parameter bit BIT_MASK = 1'b0  // 0: every write is a whole word
 ) (
     input  logic                     i_clk,
     input  logic                     i_wr,
@@ -26,7 +27,7 @@ module stn_ram_2p #(
   if (USE_MACRO) begin : g_macro
 
     // MACRO TILING
-    localparam sram_shape_t SHAPE = sram_2p_shape(DEPTH, WIDTH);
+    localparam sram_shape_t SHAPE = sram_2p_shape(DEPTH, WIDTH, BIT_MASK);
     localparam int unsigned ROWS = tile_count(DEPTH, SHAPE.depth);
     localparam int unsigned COLUMNS = tile_count(WIDTH, SHAPE.width);
     localparam int unsigned TILE_ADDR_WIDTH = $clog2(SHAPE.depth);
@@ -120,6 +121,10 @@ module stn_ram_2p #(
   // The SG13G2 two-port macros have no collision logic between their ports
   a_no_collision :
   assert property (@(posedge i_clk) !(i_wr && i_rd && (i_waddr == i_raddr)));
+
+  // Without BIT_MASK the wrapper may map to macros that ignore the mask
+  a_whole_word :
+  assert property (@(posedge i_clk) !i_wr || BIT_MASK || (i_wmask == '1));
 `endif
 
 endmodule

@@ -9,7 +9,7 @@ export PLATFORM = ihp-sg13g2
 # Paths in the file lists are relative to the repository root, and a list
 # may name other lists with -f, one level deep
 STN_LIST = $(shell cd $(STN_ROOT) && awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' $(1))
-STN_FILES_stn_siso := rtl/pkg/stn_pkg.sv $(call STN_LIST,rtl/prim/prim.f rtl/siso/siso.f)
+STN_FILES_stn_siso := rtl/pkg/stn_pkg.sv $(call STN_LIST,rtl/prim/prim.f rtl/esd/esd.f rtl/siso/siso.f)
 STN_FILES_stn_top := $(call STN_LIST,rtl/top/stn_top.f)
 
 export VERILOG_FILES = $(addprefix $(STN_ROOT)/,$(STN_FILES_$(STN_TOP)))
@@ -18,9 +18,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
 # SRAM MACROS
-# Every macro with a bit mask is offered, and only the instantiated ones are placed
+# Every macro the wrappers can pick is offered, and only the instantiated ones are placed
 STN_SRAM := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-STN_MACROS := $(patsubst $(STN_SRAM)/lef/%.lef,%,$(wildcard $(STN_SRAM)/lef/RM_IHPSG13_*_bm_bist.lef))
+STN_MACROS := $(patsubst $(STN_SRAM)/lef/%.lef,%,$(wildcard $(STN_SRAM)/lef/RM_IHPSG13_*_bm_bist.lef \
+  $(STN_SRAM)/lef/RM_IHPSG13_2P_64x*_c2.lef))
 
 export ADDITIONAL_LEFS = $(foreach m,$(STN_MACROS),$(STN_SRAM)/lef/$(m).lef)
 export ADDITIONAL_GDS = $(foreach m,$(STN_MACROS),$(STN_SRAM)/gds/$(m).gds)

@@ -688,3 +688,45 @@ module RM_IHPSG13_2P_1024x32_c2_bm_bist (
     input  [31:0] B_BIST_BM
 );
 endmodule
+
+(* blackbox *)
+module RM_IHPSG13_2P_64x22_c2 (
+    input         A_CLK,
+    input         A_MEN,
+    input         A_WEN,
+    input         A_REN,
+    input  [ 5:0] A_ADDR,
+    input  [21:0] A_DIN,
+    input         A_DLY,
+    output [21:0] A_DOUT,
+    input         B_CLK,
+    input         B_MEN,
+    input         B_WEN,
+    input         B_REN,
+    input  [ 5:0] B_ADDR,
+    input  [21:0] B_DIN,
+    input         B_DLY,
+    output [21:0] B_DOUT
+);
+endmodule
+
+(* blackbox *)
+module RM_IHPSG13_2P_64x32_c2 (
+    input         A_CLK,
+    input         A_MEN,
+    input         A_WEN,
+    input         A_REN,
+    input  [ 5:0] A_ADDR,
+    input  [31:0] A_DIN,
+    input         A_DLY,
+    output [31:0] A_DOUT,
+    input         B_CLK,
+    input         B_MEN,
+    input         B_WEN,
+    input         B_REN,
+    input  [ 5:0] B_ADDR,
+    input  [31:0] B_DIN,
+    input         B_DLY,
+    output [31:0] B_DOUT
+);
+endmodule

@@ -22,14 +22,16 @@ $(PRIM_BUILD)/ram/Vtb: $(PRIM_RTL) rtl/prim/prim.f $(PRIM_RAM_TB)
 	$(VERILATOR) $(PRIM_VFLAGS) -Mdir $(PRIM_BUILD)/ram -o Vtb \
 	  -f rtl/prim/prim.f $(PRIM_RAM_TB) --top-module tb_stn_ram > $(PRIM_BUILD)/ram.build.log
 
-# The same testbench on the macro tiling, with the PDK's functional SRAM models
+# The same testbench on the macro tiling, with the PDK's functional SRAM models. The models
+# without a bit mask define FUNCTIONAL themselves.
 $(PRIM_BUILD)/ram_macro/Vtb: $(PRIM_RTL) rtl/prim/prim.f $(PRIM_RAM_TB) $(PRIM_DIR)/tb_stn_ram_macro.vlt
 	@test -d "$(PRIM_SRAM_MODELS)" || { echo "PDK_ROOT does not hold the SG13G2 SRAM models"; exit 1; }
 	@mkdir -p $(PRIM_BUILD)
-	$(VERILATOR) $(PRIM_VFLAGS) -DSYNTHESIS -DFUNCTIONAL -Mdir $(PRIM_BUILD)/ram_macro -o Vtb \
+	$(VERILATOR) $(PRIM_VFLAGS) -DSYNTHESIS -DFUNCTIONAL -Wno-DEFOVERRIDE -Mdir $(PRIM_BUILD)/ram_macro -o Vtb \
 	  $(PRIM_DIR)/tb_stn_ram_macro.vlt -y $(PRIM_SRAM_MODELS) \
 	  $(PRIM_SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	  $(PRIM_SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+	  $(PRIM_SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_ideal.v \
 	  -f rtl/prim/prim.f $(PRIM_RAM_TB) --top-module tb_stn_ram > $(PRIM_BUILD)/ram_macro.build.log
 
 $(PRIM_BUILD)/fifo/Vtb: rtl/prim/stn_fifo.sv $(PRIM_DIR)/fifo_agent.sv $(PRIM_DIR)/tb_stn_fifo.sv $(PRIM_DIR)/tb_stn_fifo.vlt
@@ -79,6 +81,7 @@ test-prim: $(PRIM_BUILD)/ram/Vtb $(PRIM_BUILD)/ram_macro/Vtb $(PRIM_BUILD)/fifo/
 	$(call prim_negative,$(PRIM_BUILD)/ram/Vtb,violate_2p=collision,a_no_collision)
 	$(call prim_negative,$(PRIM_BUILD)/ram/Vtb,violate_2p=waddr,a_waddr_range)
 	$(call prim_negative,$(PRIM_BUILD)/ram/Vtb,violate_2p=raddr,a_raddr_range)
+	$(call prim_negative,$(PRIM_BUILD)/ram/Vtb,violate_2p=mask,a_whole_word)
 	$(call prim_negative,$(PRIM_BUILD)/fifo/Vtb,violate_fifo=count,a_count_bound)
 
 # Yosys elaboration of the synthesis view, with the macros and the clock gate cell as black
@@ -87,8 +90,9 @@ PRIM_ELAB_COUNTS := \
   select -assert-count 3 t:RM_IHPSG13_1P_512x16_c2_bm_bist; \
   select -assert-count 1 t:RM_IHPSG13_1P_1024x16_c2_bm_bist; \
   select -assert-count 5 t:RM_IHPSG13_1P_256x16_c2_bm_bist; \
-  select -assert-count 5 t:RM_IHPSG13_2P_256x16_c2_bm_bist; \
-  select -assert-count 14 t:RM_IHPSG13_*; \
+  select -assert-count 3 t:RM_IHPSG13_2P_64x32_c2; \
+  select -assert-count 3 t:RM_IHPSG13_2P_256x32_c2_bm_bist; \
+  select -assert-count 15 t:RM_IHPSG13_*; \
   select -assert-count 1 t:sg13g2_lgcp_1; \
   select -assert-none t:$$dlatch t:$$sr t:$$dlatchsr
 

@@ -13,6 +13,7 @@ module prim_elab_top (
     output logic [11:0] o_rdata_1536x12,
     output logic [ 9:0] o_rdata_768x10,
     output logic [79:0] o_rdata_64x80,
+    output logic [79:0] o_rdata_64x80_masked,
     output logic [79:0] o_rdata_96x80,
     output logic [ 9:0] o_rdata_32x10,
     output logic        o_clk,
@@ -60,6 +61,21 @@ module prim_elab_top (
       .i_rd   (i_rd),
       .i_raddr(i_raddr[5:0]),
       .o_rdata(o_rdata_64x80)
+  );
+
+  stn_ram_2p #(
+      .DEPTH   (64),
+      .WIDTH   (80),
+      .BIT_MASK(1'b1)
+  ) u_ram_64x80_masked (
+      .i_clk  (i_clk),
+      .i_wr   (i_wr),
+      .i_waddr(i_addr[5:0]),
+      .i_wdata(i_wdata),
+      .i_wmask(i_wmask),
+      .i_rd   (i_rd),
+      .i_raddr(i_raddr[5:0]),
+      .o_rdata(o_rdata_64x80_masked)
   );
 
   stn_ram_1p #(

@@ -3,6 +3,7 @@ module ram_2p_agent #(
     parameter int unsigned DEPTH = 16,
     parameter int unsigned WIDTH = 8,
     parameter int unsigned CYCLES = 20000,
+    parameter bit BIT_MASK = 1'b0,  // random masks, otherwise whole words
     parameter bit INJECT = 1'b0  // this instance takes the +violate_2p= requests
 ) (
     input  logic        clk,
@@ -25,8 +26,9 @@ module ram_2p_agent #(
   word_t rdata;
 
   stn_ram_2p #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH   (DEPTH),
+      .WIDTH   (WIDTH),
+      .BIT_MASK(BIT_MASK)
   ) u_dut (
       .i_clk  (clk),
       .i_wr   (wr),
@@ -59,6 +61,7 @@ module ram_2p_agent #(
   endfunction
 
   function automatic word_t random_mask();
+    if (!BIT_MASK) return '1;
     case ($urandom_range(
         0, 5
     ))
@@ -152,6 +155,12 @@ module ram_2p_agent #(
         wr = 1'b0;
         rd = 1'b1;
         raddr = addr_t'(DEPTH);
+      end
+      "mask": begin
+        wr = 1'b1;
+        waddr = '0;
+        wmask = '0;
+        rd = 1'b0;
       end
       default: $fatal(1, "%m: unknown violation %s", violation);
     endcase

@@ -1,13 +1,14 @@
 // Unit test of stn_ram_1p and stn_ram_2p at the project's sizes and at tiling corner cases.
 module tb_stn_ram;
 
-  localparam int unsigned AGENTS = 9;
+  localparam int unsigned AGENTS = 10;
 
   // Sizes that land on one macro, on rows and columns of macros, and in flops
   localparam int unsigned DEPTH_1P[5] = '{1536, 768, 96, 1536, 40};
   localparam int unsigned WIDTH_1P[5] = '{12, 10, 80, 80, 7};
-  localparam int unsigned DEPTH_2P[4] = '{64, 1536, 32, 40};
-  localparam int unsigned WIDTH_2P[4] = '{80, 10, 10, 10};
+  localparam int unsigned DEPTH_2P[5] = '{64, 1536, 32, 40, 128};
+  localparam int unsigned WIDTH_2P[5] = '{80, 10, 10, 10, 40};
+  localparam bit MASK_2P[5] = '{1'b0, 1'b1, 1'b1, 1'b0, 1'b0};
 
   logic                     clk;
   logic        [AGENTS-1:0] done;
@@ -32,11 +33,12 @@ module tb_stn_ram;
     );
   end
 
-  for (genvar i = 0; i < 4; i++) begin : g_2p
+  for (genvar i = 0; i < 5; i++) begin : g_2p
     ram_2p_agent #(
-        .DEPTH (DEPTH_2P[i]),
-        .WIDTH (WIDTH_2P[i]),
-        .INJECT(i == 3)
+        .DEPTH   (DEPTH_2P[i]),
+        .WIDTH   (WIDTH_2P[i]),
+        .BIT_MASK(MASK_2P[i]),
+        .INJECT  (i == 3)
     ) u_agent (
         .clk   (clk),
         .done  (done[5+i]),
@@ -56,9 +58,9 @@ module tb_stn_ram;
       $display("stn_ram_1p %0dx%0d: %0d passed, %0d failed", DEPTH_1P[i], WIDTH_1P[i], passed[i],
                failed[i]);
     end
-    for (int i = 0; i < 4; i++) begin
-      $display("stn_ram_2p %0dx%0d: %0d passed, %0d failed", DEPTH_2P[i], WIDTH_2P[i], passed[5+i],
-               failed[5+i]);
+    for (int i = 0; i < 5; i++) begin
+      $display("stn_ram_2p %0dx%0d bit mask %0d: %0d passed, %0d failed", DEPTH_2P[i], WIDTH_2P[i],
+               MASK_2P[i], passed[5+i], failed[5+i]);
     end
     for (int i = 0; i < AGENTS; i++) begin
       total_passed += passed[i];
