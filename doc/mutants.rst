@@ -2,7 +2,7 @@ Mutants
 =======
 
 A mutant is a one-line fault planted in the RTL to show that a unit test
-notices it. The 30 mutants below are deliberate test bugs. Each is applied to
+notices it. The mutants below are deliberate test bugs. Each is applied to
 a copy of the repository under ``build/mutants/<id>/src`` and built there, and
 the RTL in ``rtl/`` never carries one. No parameter, define or port of the
 product selects a mutant.
@@ -11,8 +11,9 @@ Drawing the lines
 -----------------
 
 ``dv/mutants/draw.sh`` lists the candidate lines of ``rtl/<unit>/*.sv`` for the
-nine units ``prim``, ``csr``, ``dma``, ``ratedm``, ``qpp``, ``llrmem``,
-``siso``, ``stop`` and ``sched``. It skips generated files, conditional
+units it is given, by default the nine units of the first draw, ``prim``,
+``csr``, ``dma``, ``ratedm``, ``qpp``, ``llrmem``, ``siso``, ``stop`` and
+``sched``. It skips generated files, conditional
 compilation (the assertion blocks), port lists, declarations, typedef bodies,
 loop and generate headers, parameter overrides, system tasks and comments, and
 every line that no operator changes. An operator never matches inside ``[]``,
@@ -65,6 +66,17 @@ and written before any mutant ran. A row leaves it only when its mutant does
 not build or its line is gone, with that reason. A later draw with another
 seed appends rows and never draws a line that is already in the table.
 
+The units that landed after the first draw got one draw each, with its own
+seed and two rows per class, and were added to ``MUTANT_UNITS`` in the same
+change:
+
+=========== ============================================================ ==========
+unit        command                                                      rows
+=========== ============================================================ ==========
+``esd``     ``dv/mutants/draw.sh -s satun-tdec-mutants-esd -n 2 esd``    M31 to M34
+``enc``     ``dv/mutants/draw.sh -s satun-tdec-mutants-enc -n 2 enc``    M35 to M38
+=========== ============================================================ ==========
+
 Running
 -------
 
@@ -73,18 +85,22 @@ Running
 ``dv/mutants/mutants.mk``. A unit joins that list in the landing where its own
 tests first pass. For each row the script:
 
-1. copies the tracked files (``git ls-files``) to ``build/mutants/<id>/src``,
+1. copies the files of the checkout that git tracks or would track (``git
+   ls-files --cached --others --exclude-standard``) to
+   ``build/mutants/<id>/src``,
 2. checks that the line still holds the old text. If the text has moved and
-   occurs once in the file, it follows it and says so. Otherwise the row is
-   reported as ``line gone``,
+   occurs once in the file, it follows it and says so. If it occurs several
+   times, it follows the occurrence of the same rank as the row's line in the
+   committed file, provided that file holds the text at that line and as often
+   as the copy does. Otherwise the row is reported as ``line gone``,
 3. replaces the line, keeping its indentation,
 4. runs the row's test target in the copy with ``BUILD`` set to
    ``build/mutants/<id>/build`` and a wall-clock limit of 600 s,
-5. for a survivor with a proof file, runs ``eqy`` on it, and reports a
-   survivor listed in ``dv/mutants/waivers.tsv`` as waived and one listed in
-   ``dv/mutants/known_survivors.tsv`` as known.
+5. for a survivor with a proof file, runs ``eqy`` on it, and reports a survivor listed in ``dv/mutants/waivers.tsv`` as waived and one
+   listed in ``dv/mutants/known_survivors.tsv`` as known.
 
-Eight rows run at once, the units with the longest tests first. The script
+As many rows run at once as the ``-j N`` given to make, or eight without one,
+the units with the longest tests first. The script
 prints one line per row and ``N passed, M failed, K skipped``, where the
 skipped rows are the known ones.
 
@@ -121,7 +137,7 @@ only in states reached from reset, and it compares the write data of a RAM
 also in cycles without a write. A mutant that stays hidden only because of
 such a fact (a reset value that every start overwrites, a port protocol,
 data that no write takes) cannot be proved this way. Two of those are waived,
-each with its reason in ``dv/mutants/waivers.tsv``, and two remain open.
+each with its reason in ``dv/mutants/waivers.tsv``.
 
 Results
 -------
@@ -233,7 +249,7 @@ Results
      - ``fwd_stage_r <= '0;``
      - ``fwd_stage_r <= '1;``
      - ``test-qpp``
-     - open
+     - killed
    * - M13
      - qpp
      - datapath
@@ -314,14 +330,6 @@ Results
      - ``clk_en_r         <= 1'b1;``
      - ``test-sched``
      - killed
-   * - M23
-     - siso
-     - control
-     - ``siso/stn_siso.sv:345``
-     - ``end else if (run && i_seg_beta_valid) begin``
-     - ``end else if (run || i_seg_beta_valid) begin``
-     - ``test-siso``
-     - open
    * - M24
      - siso
      - control
@@ -378,6 +386,70 @@ Results
      - ``: ((WORD_BITS'(1) << chunk_count) + 1'b1);``
      - ``test-stop``
      - killed
+   * - M31
+     - esd
+     - datapath
+     - ``esd/stn_esd.sv:67``
+     - ``set[{r1_r2, 1'b0}] = 1'b1;``
+     - ``set[{r1_r2, 1'b0}] = 1'b0;``
+     - ``test-esd``
+     - killed
+   * - M32
+     - esd
+     - datapath
+     - ``esd/stn_esd.sv:175``
+     - ``entry = '0;``
+     - ``entry = '1;``
+     - ``test-esd``
+     - killed
+   * - M33
+     - esd
+     - control
+     - ``esd/stn_esd.sv:349``
+     - ``gained_now = ((stage_r[1:0] != 2'd0) && gained_r) || accept;``
+     - ``gained_now = ((stage_r[1:0] != 2'd0) && gained_r) && accept;``
+     - ``test-esd``
+     - killed
+   * - M34
+     - esd
+     - control
+     - ``esd/stn_esd.sv:386``
+     - ``assign ram_wr   = i_rst_n && wr_pending_r;``
+     - ``assign ram_wr   = i_rst_n || wr_pending_r;``
+     - ``test-esd``
+     - killed
+   * - M35
+     - enc
+     - control
+     - ``enc/stn_enc.sv:115``
+     - ``if (state_r == ENC_GEOM) begin``
+     - ``if (state_r != ENC_GEOM) begin``
+     - ``test-enc``
+     - killed
+   * - M36
+     - enc
+     - datapath
+     - ``enc/stn_enc.sv:257``
+     - ``assign o_rd_cmd_bytes = (DMA_BYTES_W'(job_r.k) - DMA_BYTES_W'(job_r.f) + DMA_BYTES_W'(7)) >> 3;``
+     - ``assign o_rd_cmd_bytes = (DMA_BYTES_W'(job_r.k) + DMA_BYTES_W'(job_r.f) + DMA_BYTES_W'(7)) >> 3;``
+     - ``test-enc``
+     - killed
+   * - M37
+     - enc
+     - control
+     - ``enc/stn_enc_walk.sv:98``
+     - ``if (!i_rst_n) begin``
+     - ``if (i_rst_n) begin``
+     - ``test-enc``
+     - killed
+   * - M38
+     - enc
+     - datapath
+     - ``enc/stn_enc_walk.sv:111``
+     - ``chunk_r  <= '0;``
+     - ``chunk_r  <= '1;``
+     - ``test-enc``
+     - killed
 
 Survivors
 ---------
@@ -409,37 +481,62 @@ Twelve mutants survived the first run. Each was closed as follows.
   compare never selects. Proved equivalent by ``eqy``.
 * M15 (``ratedm``) and M27 (``stop``): waived, see ``waivers.tsv``.
 * M12 (``qpp``): the reset value of the forward stage counter. Every start
-  sets it to 0, so only a forward step before the first start after reset can
-  show it, and the interface does not define such a step (the lane registers
-  hold no position before a start). Open.
-* M23 (``siso``): the held flag of the neighbour's segment beta is set for the
-  whole run. The beta of engine t + 1 always arrives before engine t finishes,
-  because the engines run in lockstep, so the flag is set in time either way.
-  Open.
-
-M12 and M23 are equivalent only under a port protocol, which ``eqy`` cannot
-assume, and both waivers are taken. They are listed in
-``dv/mutants/known_survivors.tsv`` and in the known issues, so the run reports
-them as skipped. They stay open until a proof that starts from reset, or a
-decision on the waiver limit, closes them.
+  sets it to 0, so only a forward step before the first start after a reset
+  shows it. The interleaver note does not forbid that step, and it says that
+  a step moves the lanes to the next stage and that ``o_fwd_row_nat`` shows
+  the stage. The first run took such a step to be outside the protocol and
+  left the row open.
+  ``tb_stn_qpp.sv`` gained ``step_after_reset``: a reset while the forward
+  lanes step, a setup, then a step with no start, which must advance
+  ``o_fwd_row_nat`` by one. The mutant wraps the counter to 0 instead and is
+  killed by that check.
+* M23 (``siso``): the held flag of the neighbour's segment beta. The row left
+  the table because its line is gone. The flag only stopped the store at the
+  end of a half-iteration in which no beta had arrived from engine t + 1, and
+  that cannot happen: the four engines take the same start, segment length and
+  input strobes, so the beta of engine t + 1 arrives in the cycle in which
+  this engine sends its own, at the end of its window 0 and before its
+  finish. The flag was removed from ``stn_siso``, and the
+  assertion ``a_seg_beta_before_finish`` now checks in every test that a beta
+  arrived in each half-iteration that finishes. ``make test-siso`` passed
+  with the change and the assertion never fired.
 
 What was run
 ------------
 
-All 30 rows were run with ``dv/mutants/run.sh -j 8`` on the final tests,
-with the RTL of commit ``7f92aaf``. The result was 24 killed (13 by a check,
-11 by an assertion, none by a watchdog), 2 proved equivalent, 2 waived and 2
-open. The table above comes from the per-row results of that run. M12 and M23
-were then run again with the final runner, which reports them as known, so
-the whole table gives 28 passed, 0 failed and 2 skipped. The machine carried
-other builds and layout runs at the same time, so the run took 16 minutes of
-wall time for 58 minutes of CPU time. That CPU time on eight free cores is about
-7 minutes, a little over the 6-minute aim. Each row rebuilds the simulators of
-its test target, which is most of the cost, and the two ``eqy`` proofs add
-about 4 minutes of CPU time.
+All 30 rows of the first draw were run with ``dv/mutants/run.sh -j 8`` on the
+RTL of commit ``7f92aaf``. The result was 24 killed (13 by a check, 11 by an
+assertion, none by a watchdog), 2 proved equivalent, 2 waived and 2 open (M12
+and M23). The machine carried other builds and layout runs at the same time,
+so the run took 16 minutes of wall time for 58 minutes of CPU time. Each row
+rebuilds the simulators of its test target, which is most of the cost, and
+the two ``eqy`` proofs add about 4 minutes of CPU time. That first run
+reported M04 to M06 as ``no-build`` because the runner had not created the
+build folder that the ``dma`` target expects. The runner was fixed and the
+rerun killed all three.
 
-The first run of the table reported M04 to M06 as ``no-build``. The runner had
-not created the build folder that the ``dma`` target expects, so that was a
-fault of the runner and not of the mutants. The runner was fixed, the rows
-stayed in the table, and the rerun killed all three. The rows of ``sched`` use
-``test-sched``, and ``test-top`` was not run against any mutant.
+The rows that later changes touch were then run again on the RTL at the time
+of writing, with ``-j 1`` and a limit of 2,400 s. The machine had a load
+average above 30, and a first attempt with the 600 s limit stopped M15 and
+M16 at the limit, M15 while ``test-ratedm`` was still building its
+simulators. A ``timeout`` is not a result, so M16 keeps its result of the
+first run.
+
+* M31 to M38, the ``esd`` and ``enc`` rows: 8 killed, all by an assertion.
+* M24, M25 and M26, because ``stn_siso`` changed: killed, killed, and
+  equivalent by ``eqy`` in 68 s.
+* M09 and M10, because ``test-prim`` changed: both killed.
+* M03, because the completion lanes of ``stn_csr`` are now two-port RAMs
+  without a mask: killed by the new ``a_whole_word`` assertion.
+* M15, which moved by 37 lines and whose text occurs twice in its file:
+  followed by rank, and waived as before.
+* M12: killed by the new check of ``tb_stn_qpp.sv`` in 66 s.
+
+The other rows were not run again, and their results are those of the first
+run. The rows of ``sched`` use ``test-sched``, and ``test-top`` was not run
+against any mutant.
+
+``make test-mutants`` now runs as many rows at once as the ``-j`` of make,
+instead of a fixed eight. Each row still rebuilds its simulators from scratch,
+because a build shared between rows would have to prove that the mutated file
+is the only input that changed.

@@ -181,6 +181,8 @@ and the expected check answer from a brute-force permutation test.
   f2 missing an odd prime, f1 sharing one, f2 a multiple of the odd prime and
   three random pairs, and K = 40 with (3, 2).
 * Reset while both lane sets step, and setup in the first cycle after it.
+* After a reset in mid-sequence and a setup, a forward step with no start
+  moves the forward lanes on by one stage.
 
 ``make formal-qpp`` runs ``dv/formal/qpp/qpp.sby`` with SymbiYosys (smtbmc
 with bitwuzla). The harness ``stn_qpp_formal`` runs ``stn_qpp`` from reset

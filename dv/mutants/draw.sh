@@ -2,9 +2,20 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-SEED=${1:-satun-tdec-mutants-1}
-UNITS=(prim csr dma ratedm qpp llrmem siso stop sched)
+# The first draw took 15 rows per class over the nine units of the first landing. A unit
+# that lands later gets its own draw with its own seed: -s seed -n rows per class units...
+SEED=satun-tdec-mutants-1
 PER_CLASS=15
+while getopts "s:n:" option; do
+  case $option in
+    s) SEED=$OPTARG ;;
+    n) PER_CLASS=$OPTARG ;;
+    *) exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
+UNITS=(prim csr dma ratedm qpp llrmem siso stop sched)
+[[ $# -eq 0 ]] || UNITS=("$@")
 OPERATORS=dv/mutants/operators.txt
 TABLE=dv/mutants/mutants.tsv
 

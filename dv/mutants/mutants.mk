@@ -1,7 +1,8 @@
 # MUTANTS
 # Units whose rows run in CI, each added in the landing where its own tests first pass
-MUTANT_UNITS := prim csr dma ratedm qpp llrmem siso stop sched
-MUTANT_JOBS ?= 8
+MUTANT_UNITS := prim csr dma ratedm qpp llrmem siso stop sched esd enc
+# Rows at once: the job count of make -jN when one is given, otherwise eight
+MUTANT_JOBS ?= $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),8)
 
 TESTS += test-mutants
 

@@ -3,7 +3,7 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 ROOT_DIR=$PWD
 
-UNITS="prim csr dma ratedm qpp llrmem siso stop sched"
+UNITS="prim csr dma ratedm qpp llrmem siso stop sched esd enc"
 JOBS=8
 TIME_LIMIT=600
 BUILD_DIR=build/mutants
@@ -40,18 +40,26 @@ fi
 run_one() {
   local id=$1 unit class file line old new test
   local dir=$BUILD_DIR/$id
-  local found start result detail status failed
+  local found committed rank start result detail status failed
   IFS=$'\t' read -r id unit class file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$TABLE")
   rm -rf "$dir"
   mkdir -p "$dir/src" "$dir/build"
-  git ls-files -z | tar --null -T - -cf - | tar -xf - -C "$dir/src"
+  git ls-files -z --cached --others --exclude-standard | tar --null -T - -cf - | tar -xf - -C "$dir/src"
 
   found=$(OLD="$old" perl -ne 'chomp; s/^\s+|\s+$//g; print "$.\n" if $_ eq $ENV{OLD}' "$dir/src/$file")
+  # Text that occurs several times is followed by its rank among the occurrences in the
+  # committed file, if that file still holds it at the row's line
+  committed=$(git show "HEAD:$file" 2>/dev/null |
+    OLD="$old" perl -ne 'chomp; s/^\s+|\s+$//g; print "$.\n" if $_ eq $ENV{OLD}')
+  rank=$(grep -nx "$line" <<<"$committed" | cut -d: -f1)
   if [[ $(sed -n "${line}p" "$dir/src/$file" | perl -pe 's/^\s+|\s+$//g') == "$old" ]]; then
     detail=""
   elif [[ $(wc -w <<<"$found") -eq 1 ]]; then
     detail="moved to line $found"
     line=$found
+  elif [[ -n $rank && $(wc -w <<<"$found") -eq $(wc -w <<<"$committed") ]]; then
+    line=$(sed -n "${rank}p" <<<"$found")
+    detail="moved to line $line, occurrence $rank"
   else
     printf 'line gone\t%s\n' "line $line no longer holds the old text" >"$dir/result"
     return
@@ -87,7 +95,7 @@ run_one() {
   # The proof reads gold/, the unmutated files, and gate/, the mutated copy
   if [[ $result == survived && -f dv/mutants/eqy/$id.eqy ]]; then
     mkdir -p "$dir/eqy/gold"
-    git ls-files -z | tar --null -T - -cf - | tar -xf - -C "$dir/eqy/gold"
+    git ls-files -z --cached --others --exclude-standard | tar --null -T - -cf - | tar -xf - -C "$dir/eqy/gold"
     ln -s ../src "$dir/eqy/gate"
     start=$SECONDS
     if (cd "$dir/eqy" && eqy -j 4 -f "$ROOT_DIR/dv/mutants/eqy/$id.eqy" >eqy.log 2>&1); then
@@ -118,7 +126,7 @@ if [[ -z $rows ]]; then
 fi
 
 # Units with the longest test targets start first
-awk -F'\t' '{ print index("ratedm sched prim dma siso csr stop qpp llrmem", $2) "\t" $1 }' <<<"$rows" |
+awk -F'\t' '{ print index("ratedm sched prim dma siso enc csr stop esd qpp llrmem", $2) "\t" $1 }' <<<"$rows" |
   sort -n -s -k1,1 | cut -f2 | xargs -P "$JOBS" -I {} bash -c 'run_one "$1"' _ {}
 
 # RESULTS

@@ -545,6 +545,30 @@ module tb_stn_qpp;
     end
   endtask
 
+  // A step moves the forward lanes to the next stage of o_fwd_row_nat, also
+  // the first step after a reset, when no start has been given
+  task automatic step_after_reset();
+    logic [ROW_BITS-1:0] shown;
+    setup_qpp4(1024, 31, 64);
+    @(negedge clk);
+    fwd_start4 = 1'b1;
+    @(negedge clk);
+    fwd_start4 = 1'b0;
+    fwd_step4  = 1'b1;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    fwd_step4 = 1'b0;
+    rst_n = 1'b1;
+    setup_qpp4(1024, 31, 64);
+    shown = fwd_row_nat4;
+    fwd_step4 = 1'b1;
+    @(negedge clk);
+    fwd_step4 = 1'b0;
+    check(fwd_row_nat4 == shown + 1'b1, $sformatf(
+          "first step after reset: row_nat %0d after %0d", fwd_row_nat4, shown));
+  endtask
+
   // SEQUENCE
   initial begin
     int seed;
@@ -591,6 +615,7 @@ module tb_stn_qpp;
 
     run_checks();
     reset_during_sequence();
+    step_after_reset();
 
     $display("tb_stn_qpp: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) begin
