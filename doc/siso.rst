@@ -23,8 +23,9 @@ the hardware that implements it.
 The RTL is split into ``stn_siso`` (control, memories, start vectors),
 ``stn_siso_fwd``, ``stn_siso_bwd``, ``stn_siso_acs`` (the eight-state
 add-compare-select used by both recursions), ``stn_siso_ext``,
-``stn_siso_tail`` and the package ``stn_siso_pkg``. The file list is
-``rtl/siso/siso.f``.
+``stn_siso_tail`` and the package ``stn_siso_pkg``. Each engine also contains
+one ``stn_esd`` for early state decision, described in its own note. The file
+list is ``rtl/siso/siso.f``, which needs ``rtl/esd/esd.f`` beside it.
 
 Ports
 -----
@@ -61,6 +62,10 @@ are sampled with ``i_start``, so they only need to be stable in that cycle.
      - 1 each
      - Decoder (0 for decoder 1), first half-iteration of the job, first
        half-iteration of the decoder. Sampled with ``i_start``
+   * - ``i_esd_thresh``, ``i_esd_decide``, ``i_esd_read``
+     - ``ESD_THRESH_W``, 1, 1
+     - Early-state-decision threshold, decisions in this half-iteration, read
+       the decided-state memory. Sampled with ``i_start``
    * - ``i_abort``
      - 1
      - Pulse, drops the half-iteration. From the next cycle the engine is idle
@@ -72,7 +77,7 @@ are sampled with ``i_start``, so they only need to be stable in that cycle.
    * - ``o_out_valid``, ``o_out``
      - 1, ``siso_out_t``
      - W stages, window 0 from its last stage down to its first, then
-       window 1, and so on. ``decided`` is 0
+       window 1, and so on
    * - ``o_done``
      - 1
      - Pulse in the cycle after the last output
@@ -88,6 +93,15 @@ are sampled with ``i_start``, so they only need to be stable in that cycle.
    * - ``i_seg_beta_valid``, ``i_seg_beta``
      - 1, ``metric_vec_t``
      - From engine t + 1. Unused in engine 3
+   * - ``o_acc_metric_rd``, ``o_acc_metric_wr``
+     - 1, 1
+     - Alpha array read and write enables
+   * - ``o_acc_decided_rd``, ``o_acc_decided_wr``
+     - 1, 1
+     - Decided-state memory read and write enables
+   * - ``o_acc_boundary_rd``, ``o_acc_boundary_wr``
+     - 1, 1
+     - Boundary memory read and write enables
 
 The receive ports of the segment exchange are not in the unit list of the
 microarchitecture note, which only names the senders. The top connects
@@ -116,14 +130,16 @@ itself is one stage of 10-bit adders, a comparison, a multiplexer and the
 correction add.
 
 Stage ``j`` (counted from the first input in cycle 0) is written to the
-arrays in cycle ``j + 5``: alpha to the alpha array, ``n_k`` to the
-normalization file and ``{hard, Lp, G}`` to the stage buffer, all at address
-``j mod 64``, so the window parity selects the half. ``alpha_W`` leaves on
-``o_seg_alpha`` in cycle ``W + 5``.
+arrays in cycle ``j + 5``: the stored vector of ``stn_esd`` to the alpha
+array unless the stage is decided, ``n_k`` to the normalization file and
+``{decided, hard, Lp, G}`` to the stage buffer, all at address ``j mod 64``,
+so the window parity selects the half. ``alpha_W`` leaves on
+``o_seg_alpha`` in cycle ``W + 5``. The flags read with the a-priori are
+zero in the first half-iteration of a job.
 
-Early state decision will need to hold impossible states at a floor below the
-maximum. Since the maximum is formed after the loop, that floor has to be set
-relative to a metric inside the loop, for example the decided state.
+Early state decision changes nothing inside the loop. It sees each
+normalized ``alpha_j`` in the cycle of its write and holds impossible states
+at the floor in the stored copy only.
 
 Backward unit
 -------------
@@ -137,7 +153,10 @@ at address ``31 - i`` in the same cycle as the forward write of window
 cycle or more before the forward unit writes it again, and the two ports never
 meet on one address. The last window, partial or not, follows without a gap.
 
-The read data gives the four branch metrics with ``n_k`` already subtracted,
+The alpha-array read of a decided stage is suppressed, and in the next cycle
+the implied vector (0 at the decided state, -128 elsewhere) replaces the read
+data. The read data gives the four branch metrics with ``n_k`` already
+subtracted,
 so the beta loop has the same shape as the alpha loop. In the first step of a
 window the loop register takes the window's start vector instead of the result
 of the previous step, and that result leaves through the window-end register.
@@ -153,6 +172,12 @@ Four register stages follow the beta loop:
 #. the last level and ``Le = M_0 - M_1``,
 #. the hard decision ``G + Le < 0``, the changed flag, and ``sat(Le, 127)`` or
    ``sat((Le * S + 8) >>> 4, 127)`` into the output register.
+
+The output register applies the precedence of the decoder note. The stage's
+own decided bit, read from the stage record of ``stn_esd`` one cycle after
+the array read and carried beside the stage, gives a flagged word. Otherwise
+a flagged word read is passed on, rebuilt from its hard bit. Otherwise the
+computed word is written with a decided flag of 0.
 
 Start vectors and boundaries
 ----------------------------
@@ -185,7 +210,9 @@ first half-iteration the memory is written but not read.
 Engine t - 1 needs its old copy of ``beta_{tW}`` for its own last window, long
 after engine t has sent the new one at the end of window 0. The received
 vector therefore waits in a holding register and replaces the stored one when
-the half-iteration finishes. The received alpha is written to its store at
+the half-iteration finishes. The engines run in lockstep, so the vector always
+arrives at the end of window 0, long before the finish, and the store takes
+the holding register at every finish without a flag. The received alpha is written to its store at
 once, because engine t + 1 took its start vector at the start of the
 half-iteration.
 
@@ -217,18 +244,24 @@ Memories
      - one write, one read
    * - stage buffer
      - ``stn_ram_2p``
-     - 64 x 15
+     - 64 x 16
      - one write, one read
    * - boundary memory
      - ``stn_ram_1p``
      - 96 x 80 (7,680 bits)
      - one read and one write per window
+   * - decided-state memory (in ``stn_esd``)
+     - ``stn_ram_1p``
+     - 768 x 16 (12,288 bits)
+     - at most one read and one write per four stages
 
 Every enable is high only in cycles with an access, and held low while
-``i_rst_n`` is low. Under synthesis the wrappers build the alpha array from
-five two-port 256 x 16 macros and the boundary memory from five single-port
-256 x 16 macros, of which a quarter and three eighths of the words are used.
-The other two arrays stay in flops.
+``i_rst_n`` is low. The alpha array skips the write and the read of every
+decided stage. Under synthesis the wrappers build the alpha array from three
+two-port 64 x 32 macros without bit masks, because every write is a whole
+word, and the boundary memory from five single-port 256 x 16 macros, of which
+three eighths of the words are used. The decided-state memory is one
+single-port macro. The other two arrays stay in flops.
 
 Control, abort and reset
 ------------------------
@@ -255,13 +288,17 @@ Assertions
 * exactly W outputs before ``o_done``,
 * no read and write of one address of the stage arrays in a cycle, and no
   read and write of the boundary memory in one cycle,
-* every alpha written and every alpha read lies in [-511, 0] as signed 10
-  bits and contains a 0,
+* every alpha written lies in [-511, 0] as signed 10 bits and contains a 0,
+  and every alpha read lies in [-511, 0],
+* a decided stage is neither written to nor read from the alpha array,
 * every start vector and every output of both add-compare-select arrays has
   all states within 511 of the modular maximum,
-* ``Le`` within ±1,605, extrinsic within ±127, decided flag 0,
+* ``Le`` within ±1,605, extrinsic within ±127, a flagged output word at ±127
+  in agreement with its hard bit, and no flagged word read in the first
+  half-iteration of a job,
 * the tail vector is ready when the last window of engine 3 starts, and
-  segment vectors arrive only while the engine runs.
+  segment vectors arrive only while the engine runs,
+* the neighbour's beta has arrived before the half-iteration finishes.
 
 Timing
 ------
@@ -294,12 +331,18 @@ and the full flow has not been run on the engine.
      - 5.2 ns
      - path maximum
 
+These figures predate early state decision. The early-state-decision note
+gives the loop slack of the whole engine with ``stn_esd`` in place, from
+``make timing-siso``.
+
 Verification
 ------------
 
 ``make test-siso`` builds ``dv/unit/siso/tb_stn_siso.sv``, four engines wired
-as in the block, and compares every extrinsic, hard bit and changed flag of
-every stage with ``stn_siso_model`` of the reference model. The testbench
+as in the block, and compares every extrinsic, hard bit, changed flag and
+decided flag of every stage with ``stn_siso_model`` of the reference model.
+It also counts every access strobe of each engine per half-iteration and
+compares the counts with those of the model. The testbench
 drives each engine's stages from arrays in the decoder's stage order and
 reorders the outputs by stage. Half-iterations alternate between the decoders,
 and the model's extrinsics are fed back through a random permutation, the same
@@ -310,8 +353,9 @@ The cases are K = 40, 128, 136, 1,000, 2,048 and 6,144 in both modes, low and
 high noise, saturated channel values with a-priori values of ±127, a-priori
 values over the whole range, a sweep of the scale from 1 to 16, an abort and a
 reset in the middle of the inputs and of the outputs each followed by a new
-job in the first cycle after, and stale extrinsic words (a-priori -128
-included) in the first half-iteration.
+job in the first cycle after, and stale extrinsic words (a-priori -128 and
+decided flags included) in the first half-iteration. Twelve more cases run
+early state decision, as the early-state-decision note lists.
 
 Two negative runs break the input rules on purpose (a gap in the inputs and
 one stage too many) and pass only if ``a_in_consecutive`` and
@@ -323,10 +367,10 @@ one stage too many) and pass only if ``a_in_consecutive`` and
 
    * - Run
      - Result
-   * - seed 1, 35 cases
-     - 132 passed, 0 failed
-   * - seed 2, 35 cases
-     - 132 passed, 0 failed
+   * - seed 1, 47 cases
+     - 214 passed, 0 failed
+   * - seed 2, 47 cases
+     - 214 passed, 0 failed
    * - negative runs
      - 2 passed, 0 failed
    * - latency at K = 6,144

@@ -6,40 +6,50 @@ module stn_siso
     parameter bit FIRST = 1'b0,  // engine 0, alpha starts at state 0
     parameter bit LAST  = 1'b0   // engine 3, beta starts from the tail
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
     // per job
-    input  dec_mode_e                               i_mode,
-    input  logic        [    SCALE_W-1:0]           i_scale,
-    input  logic        [      SEG_W-1:0]           i_seg_len,
+    input  dec_mode_e                                i_mode,
+    input  logic        [     SCALE_W-1:0]           i_scale,
+    input  logic        [       SEG_W-1:0]           i_seg_len,
     // Only engine 3 reads the tail
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [TAIL_VALUES-1:0][CH_W-1:0] i_tail,
+    input  logic        [ TAIL_VALUES-1:0][CH_W-1:0] i_tail,
     /* verilator lint_on UNUSEDSIGNAL */
     // per half-iteration
-    input  logic                                    i_start,
-    input  logic                                    i_dec,
-    input  logic                                    i_first_job,
-    input  logic                                    i_first_dec,
-    input  logic                                    i_abort,
+    input  logic                                     i_start,
+    input  logic                                     i_dec,
+    input  logic                                     i_first_job,
+    input  logic                                     i_first_dec,
+    input  logic        [ESD_THRESH_W-1:0]           i_esd_thresh,
+    input  logic                                     i_esd_decide,
+    input  logic                                     i_esd_read,
+    input  logic                                     i_abort,
     // stages
-    input  logic                                    i_in_valid,
-    input  siso_in_t                                i_in,
-    output logic                                    o_out_valid,
-    output siso_out_t                               o_out,
-    output logic                                    o_done,
+    input  logic                                     i_in_valid,
+    input  siso_in_t                                 i_in,
+    output logic                                     o_out_valid,
+    output siso_out_t                                o_out,
+    output logic                                     o_done,
     // segment exchange
-    output logic                                    o_seg_alpha_valid,
-    output metric_vec_t                             o_seg_alpha,
-    output logic                                    o_seg_beta_valid,
-    output metric_vec_t                             o_seg_beta,
+    output logic                                     o_seg_alpha_valid,
+    output metric_vec_t                              o_seg_alpha,
+    output logic                                     o_seg_beta_valid,
+    output metric_vec_t                              o_seg_beta,
     // Engines 0 and 3 have no sender on one side
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                    i_seg_alpha_valid,  // from engine t - 1
-    input  metric_vec_t                             i_seg_alpha,
-    input  logic                                    i_seg_beta_valid,   // from engine t + 1
-    input  metric_vec_t                             i_seg_beta
+    input  logic                                     i_seg_alpha_valid,  // from engine t - 1
+    input  metric_vec_t                              i_seg_alpha,
+    input  logic                                     i_seg_beta_valid,   // from engine t + 1
+    input  metric_vec_t                              i_seg_beta,
     /* verilator lint_on UNUSEDSIGNAL */
+    // access strobes, one per wrapper enable
+    output logic                                     o_acc_metric_rd,
+    output logic                                     o_acc_metric_wr,
+    output logic                                     o_acc_decided_rd,
+    output logic                                     o_acc_decided_wr,
+    output logic                                     o_acc_boundary_rd,
+    output logic                                     o_acc_boundary_wr
 );
 
   typedef enum logic {
@@ -179,32 +189,104 @@ module stn_siso
     end
   end
 
-  // STAGE ARRAYS
-  // Enables are held low in reset, where the control flops are not yet
-  // known in the first cycle.
+  // EARLY STATE DECISION
   logic bwd_rd;
   logic [BUF_ADDR_W-1:0] bwd_addr;
+  logic [BUF_ADDR_W-1:0] bwd_addr_r;
+  logic esd_write;
+  logic esd_decided;
+  logic esd_accept;
+  logic [STATE_W-1:0] esd_state;
+  metric_vec_t esd_alpha;
+  logic esd_bwd_decided;
+  logic [STATE_W-1:0] esd_bwd_state;
+  logic esd_bit_valid;
+  logic esd_bit;
+
+  stn_esd u_esd (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_abort),
+      .i_start         (start),
+      .i_dec           (i_dec),
+      .i_seg_len       (i_seg_len),
+      .i_thresh        (i_esd_thresh),
+      .i_decide        (i_esd_decide),
+      .i_read          (i_esd_read),
+      .i_fwd_valid     (rec_valid),
+      .i_fwd_alpha     (rec_alpha),
+      .o_fwd_write     (esd_write),
+      .o_fwd_alpha     (esd_alpha),
+      .o_fwd_decided   (esd_decided),
+      .o_fwd_accept    (esd_accept),
+      .o_fwd_state     (esd_state),
+      .i_bwd_addr      (bwd_addr),
+      .o_bwd_decided   (esd_bwd_decided),
+      .o_bwd_state     (esd_bwd_state),
+      .i_bit_addr      (bwd_addr_r),
+      .o_bit_valid     (esd_bit_valid),
+      .o_bit           (esd_bit),
+      .o_acc_decided_rd(o_acc_decided_rd),
+      .o_acc_decided_wr(o_acc_decided_wr)
+  );
+
+  // STAGE ARRAYS
+  // Enables are held low in reset, where the control flops are not yet
+  // known in the first cycle. A decided stage skips the alpha array in both
+  // directions, and the implied vector replaces its read data.
   logic array_wr;
   logic array_rd;
+  logic alpha_wr;
+  logic alpha_rd;
+  logic implied_r;
+  logic [STATE_W-1:0] implied_state_r;
+  metric_vec_t implied_alpha;
+  metric_vec_t ram_alpha;
   metric_vec_t rd_alpha;
   metric_t rd_norm;
   stage_t rd_stage;
+  logic bit_valid_r;
+  logic bit_r;
 
   assign array_wr = i_rst_n && rec_valid;
   assign array_rd = i_rst_n && bwd_rd;
+  assign alpha_wr = i_rst_n && esd_write;
+  assign alpha_rd = array_rd && !esd_bwd_decided;
+
+  always_ff @(posedge i_clk) begin
+    bwd_addr_r      <= bwd_addr;
+    implied_r       <= esd_bwd_decided;
+    implied_state_r <= esd_bwd_state;
+  end
+
+  // The decided bit is read one cycle after the array read, while the
+  // record entry still holds this stage, and meets the stage at the
+  // extrinsic unit's input.
+  always_ff @(posedge i_clk) begin
+    bit_valid_r <= esd_bit_valid;
+    bit_r       <= esd_bit;
+  end
+
+  always_comb begin
+    for (int s = 0; s < STATES; s++) begin
+      implied_alpha[s] = (implied_state_r == STATE_W'(s)) ? '0 : IMPOSSIBLE;
+    end
+  end
+
+  assign rd_alpha = implied_r ? implied_alpha : ram_alpha;
 
   stn_ram_2p #(
       .DEPTH(BUF_DEPTH),
       .WIDTH(METRIC_VEC_W)
   ) u_alpha_ram (
       .i_clk  (i_clk),
-      .i_wr   (array_wr),
+      .i_wr   (alpha_wr),
       .i_waddr(rec_addr),
-      .i_wdata(rec_alpha),
+      .i_wdata(esd_alpha),
       .i_wmask({METRIC_VEC_W{1'b1}}),
-      .i_rd   (array_rd),
+      .i_rd   (alpha_rd),
       .i_raddr(bwd_addr),
-      .o_rdata(rd_alpha)
+      .o_rdata(ram_alpha)
   );
 
   stn_ram_2p #(
@@ -335,23 +417,16 @@ module stn_siso
     // Engine t + 1 sends its segment-start beta early in the half-iteration,
     // before this engine's last window has used the old one, so it waits in
     // a holding register until the half-iteration ends.
-    metric_vec_t seg_beta_store[2];
+    // The engines run in lockstep, so the beta always arrives before this
+    // engine finishes (a_seg_beta_before_finish).
+    metric_vec_t seg_beta_store  [2];
     metric_vec_t seg_beta_hold_r;
-    logic seg_beta_held_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || start) begin
-        seg_beta_held_r <= 1'b0;
-      end else if (run && i_seg_beta_valid) begin
-        seg_beta_held_r <= 1'b1;
-      end
-    end
 
     always_ff @(posedge i_clk) begin
       if (run && i_seg_beta_valid) begin
         seg_beta_hold_r <= i_seg_beta;
       end
-      if (finish && seg_beta_held_r) begin
+      if (finish) begin
         seg_beta_store[dec_r] <= seg_beta_hold_r;
       end
     end
@@ -364,6 +439,7 @@ module stn_siso
 
   // EXTRINSIC UNIT
   logic ext_valid;
+
   logic ext_last;
   siso_out_t ext_out;
   logic done_r;
@@ -380,6 +456,8 @@ module stn_siso
       .i_alpha    (ext_in_alpha),
       .i_beta     (ext_in_beta),
       .i_stage    (ext_in_stage),
+      .i_bit_valid(bit_valid_r),
+      .i_bit      (bit_r),
       .o_valid    (ext_valid),
       .o_last     (ext_last),
       .o_out      (ext_out)
@@ -398,6 +476,12 @@ module stn_siso
   assign o_out_valid = ext_valid;
   assign o_out = ext_out;
   assign o_done = done_r;
+
+  // ACCESS STROBES
+  assign o_acc_metric_rd = alpha_rd;
+  assign o_acc_metric_wr = alpha_wr;
+  assign o_acc_boundary_rd = boundary_rd;
+  assign o_acc_boundary_wr = boundary_wr;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -436,6 +520,26 @@ module stn_siso
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(array_wr && array_rd && (rec_addr == bwd_addr)));
 
+  // Decided stages as the forward side saw them, against the read gating
+  logic [BUF_DEPTH-1:0] decided_shadow_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rec_valid) begin
+      decided_shadow_r[rec_addr] <= esd_decided;
+    end
+  end
+
+  a_decided_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      array_rd |-> (alpha_rd == !decided_shadow_r[bwd_addr]));
+
+  a_decided_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) esd_decided |-> !alpha_wr);
+
+  a_accepted_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      esd_accept |-> esd_decided && (rec_alpha[esd_state] == '0));
+
   a_boundary_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(boundary_rd && boundary_wr));
 
@@ -444,8 +548,21 @@ module stn_siso
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (win_start && win_last) |-> g_tail.tail_valid);
   end else begin : g_seg_beta_check
+    logic seg_beta_seen_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || start) begin
+        seg_beta_seen_r <= 1'b0;
+      end else if (run && i_seg_beta_valid) begin
+        seg_beta_seen_r <= 1'b1;
+      end
+    end
+
     a_seg_beta_in_run :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seg_beta_valid |-> run);
+
+    a_seg_beta_before_finish :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> seg_beta_seen_r);
   end
 
   if (!FIRST) begin : g_seg_alpha_check

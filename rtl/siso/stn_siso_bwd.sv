@@ -236,11 +236,11 @@ module stn_siso_bwd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_go |-> (i_seg_len >= SEG_W'(K_MIN / LANES)) && (i_seg_len <= SEG_W'(SEG_MAX)));
 
-  // Every stored alpha read back as signed 10 bits lies in [-511, 0] with a zero
+  // Every stored alpha read back as signed 10 bits lies in [-511, 0]
   logic alpha_read_ok;
   logic start_beta_ok;
 
-  assign alpha_read_ok = alpha_normalized(i_rd_alpha);
+  assign alpha_read_ok = alpha_in_range(i_rd_alpha);
   assign start_beta_ok = metric_spread_ok(i_start_beta);
 
   a_alpha_read :

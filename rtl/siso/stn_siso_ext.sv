@@ -14,6 +14,8 @@ module stn_siso_ext
     input  metric_vec_t               i_alpha,      // alpha_k
     input  metric_vec_t               i_beta,       // beta_{k+1}
     input  stage_t                    i_stage,
+    input  logic                      i_bit_valid,  // own decided bit of the stage
+    input  logic                      i_bit,
     output logic                      o_valid,
     output logic                      o_last,
     output siso_out_t                 o_out
@@ -59,11 +61,19 @@ module stn_siso_ext
 
   // STAGE DATA
   stage_t stage_r[1:3];
+  logic bit_valid_r[1:3];
+  logic bit_r[1:3];
 
   always_ff @(posedge i_clk) begin
     stage_r[1] <= i_stage;
     stage_r[2] <= stage_r[1];
     stage_r[3] <= stage_r[2];
+    bit_valid_r[1] <= i_bit_valid;
+    bit_valid_r[2] <= bit_valid_r[1];
+    bit_valid_r[3] <= bit_valid_r[2];
+    bit_r[1] <= i_bit;
+    bit_r[2] <= bit_r[1];
+    bit_r[3] <= bit_r[2];
   end
 
   // SUMS PER STATE AND INPUT
@@ -129,6 +139,9 @@ module stn_siso_ext
   logic signed [PROD_W-1:0] product;
   logic signed [PROD_W-1:0] scaled;
   ext_diff_t decision_sum;
+  logic computed_hard;
+  logic flagged;
+  logic flagged_hard;
   logic hard;
   siso_out_t out_r;
 
@@ -136,13 +149,24 @@ module stn_siso_ext
   assign product = PROD_W'(le_r) * PROD_W'(scale_factor);
   assign scaled = (product + PROD_W'(SCALE_ROUND)) >>> SCALE_SHIFT;
   assign decision_sum = DIFF_W'(stage_r[3].sys_apr) + DIFF_W'(le_r);
-  assign hard = decision_sum[DIFF_W-1];
+  assign computed_hard = decision_sum[DIFF_W-1];
+
+  // Own decided bit first, then a flagged word read, then the computed word.
+  // A flagged word is rebuilt from its hard bit, which is how every flagged
+  // word is written.
+  assign flagged = bit_valid_r[3] || stage_r[3].decided;
+  assign flagged_hard = bit_valid_r[3] ? bit_r[3] : stage_r[3].hard;
+  assign hard = flagged ? flagged_hard : computed_hard;
 
   always_ff @(posedge i_clk) begin
-    out_r.extrinsic <= i_log_map ? sat_ext(PROD_W'(le_r)) : sat_ext(scaled);
-    out_r.hard      <= hard;
-    out_r.decided   <= 1'b0;
-    out_r.changed   <= i_first_job || (hard != stage_r[3].hard);
+    if (flagged) begin
+      out_r.extrinsic <= flagged_hard ? EXT_W'(-EXT_MAX) : EXT_W'(EXT_MAX);
+    end else begin
+      out_r.extrinsic <= i_log_map ? sat_ext(PROD_W'(le_r)) : sat_ext(scaled);
+    end
+    out_r.hard    <= hard;
+    out_r.decided <= flagged;
+    out_r.changed <= i_first_job || (hard != stage_r[3].hard);
   end
 
   assign o_valid = valid_r[DEPTH-1];
@@ -159,7 +183,16 @@ module stn_siso_ext
 
   a_out_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> (int'(o_out.extrinsic) >= -EXT_MAX) && !o_out.decided);
+      o_valid |-> (int'(o_out.extrinsic) >= -EXT_MAX));
+
+  a_decided_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && o_out.decided) |->
+      (o_out.extrinsic == (o_out.hard ? EXT_W'(-EXT_MAX) : EXT_W'(EXT_MAX))));
+
+  a_first_job_undecided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (valid_r[2] && i_first_job) |-> !stage_r[3].decided);
 
   a_last_with_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_last |-> i_valid);

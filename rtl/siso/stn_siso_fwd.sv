@@ -12,10 +12,7 @@ module stn_siso_fwd
     input  metric_vec_t i_start_alpha,
     input  logic        i_in_valid,
     input  logic        i_in_last,
-    // The decided flag belongs to early state decision and is not read here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  siso_in_t    i_in,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic        o_rec_valid,
     output metric_vec_t o_rec_alpha,
     output metric_t     o_rec_norm,
@@ -36,6 +33,7 @@ module stn_siso_fwd
   logic signed [CH_W-1:0] parity_r;
   logic signed [EXT_W-1:0] apriori_r;
   logic hard_r;
+  logic decided_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -53,6 +51,7 @@ module stn_siso_fwd
     parity_r     <= i_in.parity;
     apriori_r    <= i_first_job ? '0 : i_in.apriori;
     hard_r       <= i_first_job ? 1'b0 : i_in.hard;
+    decided_r    <= i_first_job ? 1'b0 : i_in.decided;
   end
 
   // BRANCH METRICS
@@ -96,7 +95,7 @@ module stn_siso_fwd
 
   always_ff @(posedge i_clk) begin
     branch_r   <= branch;
-    stage_s2_r <= '{hard: hard_r, parity: parity_r, sys_apr: sys_apr};
+    stage_s2_r <= '{decided: decided_r, hard: hard_r, parity: parity_r, sys_apr: sys_apr};
   end
 
   // ALPHA RECURSION

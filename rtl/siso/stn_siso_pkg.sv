@@ -23,6 +23,7 @@ package stn_siso_pkg;
   // STAGE RECORD
   // Kept per stage from the forward pass to the backward pass
   typedef struct packed {
+    logic                    decided;  // decided flag read with the a-priori
     logic                    hard;     // decision read with the a-priori
     logic signed [CH_W-1:0]  parity;
     logic signed [SYS_W-1:0] sys_apr;  // G = sat(Ls + La, 88)
@@ -82,6 +83,18 @@ package stn_siso_pkg;
           (int'($signed(v[s])) <= 0);
     end
     return has_zero && in_range;
+  endfunction
+
+  // A vector the backward unit reads lies in [-511, 0]. Early state decision
+  // may hold every state, the zero included, at the floor or below.
+  function automatic logic alpha_in_range(input metric_vec_t v);
+    logic in_range;
+    in_range = 1'b1;
+    for (int s = 0; s < STATES; s++) begin
+      in_range = in_range && (int'($signed(v[s])) >= -METRIC_SPREAD_MAX) &&
+          (int'($signed(v[s])) <= 0);
+    end
+    return in_range;
   endfunction
 
   // JACOBIAN CORRECTION

@@ -1,0 +1,1 @@
+rtl/esd/stn_esd.sv
