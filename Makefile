@@ -16,6 +16,7 @@ include $(wildcard dv/unit/*/*.mk)
 include $(wildcard dv/model/*.mk)
 include $(wildcard dv/tb/tb.mk)
 include $(wildcard dv/float/accuracy.mk)
+include $(wildcard dv/energy/energy.mk)
 include $(wildcard dv/mutants/mutants.mk)
 include $(wildcard syn/syn.mk)
 
@@ -26,12 +27,12 @@ help:
 	@echo "lint   Verilator -Wall and slang on every shipped file list"
 	@echo "test   unit and top-level tests ($(TESTS))"
 	@echo "elab   Yosys read_slang of the whole design with structural checks"
-	@echo "outside CI: latency accuracy fer-model formal-qpp synth timing timing-siso pnr-siso pnr"
+	@echo "outside CI: latency accuracy energy esd-study iter-study fer-model formal-qpp synth timing timing-siso pnr-siso pnr"
 
 # LINT
 # unit:top pairs; every unit list is linted with the package and the wrappers
-LINT_UNITS := prim:stn_fifo csr:stn_csr dma:stn_dma ratedm:stn_ratedm qpp:stn_qpp qpp:stn_qpp_check \
-	llrmem:stn_llrmem siso:stn_siso stop:stn_stop sched:stn_sched
+LINT_UNITS := prim:stn_fifo csr:stn_csr dma:stn_dma ratedm:stn_ratedm qpp:stn_qpp qpp:stn_qpp_check enc:stn_enc \
+	llrmem:stn_llrmem esd:stn_esd siso:stn_siso stop:stn_stop sched:stn_sched
 
 lint:
 	@set -e; \
@@ -39,6 +40,8 @@ lint:
 	  unit=$${pair%%:*}; top=$${pair##*:}; \
 	  extra=; [ "$$unit" = prim ] || extra="-f $(PRIM_F)"; \
 	  [ "$$unit" = sched ] && extra="$$extra -f rtl/qpp/qpp.f"; \
+	  [ "$$unit" = enc ] && extra="$$extra -f rtl/qpp/qpp.f"; \
+	  [ "$$unit" = siso ] && extra="$$extra -f rtl/esd/esd.f"; \
 	  echo "lint $$unit ($$top)"; \
 	  $(VERILATOR) --lint-only -Wall $(WAIVERS) $(RTL_PKG) $$extra -f rtl/$$unit/$$unit.f --top-module $$top; \
 	  $(SLANG) -q $(RTL_PKG) $$extra -f rtl/$$unit/$$unit.f --top $$top; \

@@ -194,7 +194,7 @@ Early state decision
 Early state decision follows J. Lindblom, *Turbo Decoding with Early State
 Decisions*, Linköping University, 2008 (Chapter 4). A job enables it with the
 ESD bit and gives a threshold ``T`` (0 to 255) and a start iteration ``S`` (1
-to 8). Decisions are made in half-iterations ``h >= 2S - 1``. A start
+to 15). Decisions are made in half-iterations ``h >= 2S - 1``. A start
 iteration beyond the job's iteration limit is legal and decides nothing.
 
 Stages and decided states
@@ -281,18 +281,23 @@ Engine ``t`` keeps the decided states of its own stages, for each decoder, in
 16-bit words of four stages. Word ``i`` of decoder ``d`` is at address
 ``384 d + i`` and holds local stages ``4i`` to ``4i + 3``, stage ``j`` in bits
 ``4(j mod 4) + 3`` (decided flag) down to ``4(j mod 4)`` (state). A segment
-uses ``ceil(W / 4)`` words per decoder. Bits of stages at or beyond W are
-written as zero.
+uses ``ceil(W / 4)`` words per decoder. The four bits of an undecided stage,
+and of a stage at or beyond W, are written as zero.
 
-The first half-iteration with decisions of each decoder (``h = 2S - 1`` for
-decoder 1, ``h = 2S`` for decoder 2) reads no word, treats every stage as
-undecided whatever the memory holds, and writes every word of its segment. A
-later half-iteration of that decoder reads every word once, ahead of the
-stages that use it, and writes back only the words that gained a decision. A
-half-iteration before the decoder's first with decisions neither reads nor
-writes the memory. A stage decided in an earlier half-iteration skips both
-the write and the read of its forward metrics, and a stage accepted in this
-half-iteration skips both as well.
+Each engine also keeps a used flag per word and decoder. The flags of a
+decoder are cleared when its first half-iteration with decisions starts
+(``h = 2S - 1`` for decoder 1, ``h = 2S`` for decoder 2) and by reset. A
+half-iteration with decisions writes a word only when one of its stages was
+accepted in that half-iteration, and sets the word's used flag. A later
+half-iteration of the decoder (``h >= 2S + 1`` for decoder 1, ``h >= 2S + 2``
+for decoder 2) reads every word whose used flag is set, once and ahead of the
+stages that use it, and takes every other word as undecided. The first
+half-iteration with decisions of a decoder therefore reads no word, and words
+left by an earlier job or present after reset are never read. A half-iteration
+before the decoder's first with decisions neither reads nor writes the memory.
+A stage decided in an earlier half-iteration skips both the write and the read
+of its forward metrics, and a stage accepted in this half-iteration skips both
+as well.
 
 Stopping
 --------
@@ -351,39 +356,111 @@ Rate recovery inverts the sub-block interleaver and the bit selection of TS
   ``w[KPI + 2m] = v_1[m]`` and ``w[KPI + 2m + 1] = v_2[m]``.
 * ``k0 = R * (2 * ceil(Ncb / (8R)) * rv + 2)``.
 
-The walk visits ``q = (k0 + j) mod Ncb`` for ``j = 0`` to ``Ncb - 1``. Each
-non-null position takes the next received byte while any remain, saturated to
-[-31, 31]. The soft-buffer value of a position is
-``sat(old + new, 31)``, where ``old`` is zero for a first transmission and
-``new`` is zero where no byte was taken. Null positions hold zero.
+The circular buffer holds ``3 ND + 2F`` nulls in all. ``N`` is the number
+of non-null positions below Ncb. It equals ``Ncb - 3 ND - 2F`` when Ncb is KW
+and can be larger below it, because some nulls then lie beyond Ncb. ``N`` is
+at least 5, since the K - F data bits and the four tails of ``d0`` are
+always below Ncb.
 
-The decoder streams are then:
+The soft buffer holds one value ``s[q]`` for every position ``q`` below Ncb.
+Before the first walk it holds ``s_0``:
 
-* ``d_i[n]`` is the soft-buffer value of its circular-buffer position when that
-  position is below Ncb, and zero beyond,
+* for a HARQ job, byte ``q`` of the soft-buffer input (SB_IN), read as a
+  signed byte and saturated to [-31, 31] (-128 is read as -31),
+* for a first transmission, zero,
+* zero at every null position in either case, whatever SB_IN holds there.
+
+A walk visits ``q = (k0 + j) mod Ncb`` for ``j = 0`` to ``Ncb - 1``. The job
+makes ``WK = ceil(E / N)`` walks, numbered ``w = 1`` to ``WK``, so a job with
+``E <= N`` makes exactly one. The received bytes are taken in transmission
+order across the walks: every non-null position visited takes the next byte
+while any remain. In walk ``w``:
+
+* a non-null position gets ``s_w[q] = sat(s_{w-1}[q] + x, 31)``, where ``x``
+  is the byte taken, saturated to [-31, 31], or zero when no byte was left,
+* a null position keeps zero.
+
+The sum saturates walk by walk. A position that takes 31, 31 and -31 in three
+walks ends at 0, not at 31. In the last walk the positions visited after the
+last byte was taken keep their value from walk ``WK - 1`` (or ``s_0`` when
+``WK = 1``). Every walk before the last takes a byte at each of its ``N``
+non-null positions.
+
+The decoder streams come from the soft buffer after the last walk:
+
+* ``d_i[n]`` is ``s_WK`` at its circular-buffer position when that position
+  is below Ncb, and zero beyond,
 * filler positions get ``d0[n] = 31`` and ``d1[n] = 0``.
 
-The circular buffer holds ``3 ND + 2F`` nulls in all. A job whose E exceeds
-``Ncb - 3 ND - 2F`` could need a second walk, and such a job, like one that
-asks for HARQ combining, is not supported by this release and ends with a
-parameter error. The bound is exact when Ncb equals KW and conservative below
-it.
+With SB_WRITE set, the soft-buffer output (SB_OUT) holds ``s_WK[q]`` at byte
+``q`` for every ``q`` below Ncb when the job ends without error, nulls as
+zero. Walks after the first combine with the values of the walk before, which
+the block reads back from SB_OUT (see the interface note, section "Where
+requests meet"). A job with SB_WRITE clear writes no soft buffer. Such a job
+must have ``E <= Ncb - 3 ND - 2F``, so it always makes a single walk. A HARQ
+job with SB_WRITE clear combines with SB_IN for the decoder only.
+
+Encoder and rate matching
+-------------------------
+
+An encode job builds the block ``c`` of K bits from F filler zeros followed by
+the K - F information bits ``b_n``, so ``c[n] = 0`` for ``n < F`` and
+``c[F + n] = b_n``. The filler bits are encoded as zeros, as in TS 36.212,
+Section 5.1.2.
+
+Both constituent encoders start in state 0 and step as in section
+"Conventions". Encoder 1 takes ``c[k]`` for ``k = 0`` to ``K - 1`` and gives
+the parity ``z[k]``. Encoder 2 takes ``c[pi(k)]`` in the same order and gives
+``z'[k]``. Each encoder then makes three tail steps with the input
+``u = r2 ^ r3``, so ``a = 0``, and ends in state 0. A tail step gives the
+systematic bit ``x = u`` and the parity ``z = r1 ^ r3``. Encoder 1 gives
+``x_K, z_K, x_{K+1}, z_{K+1}, x_{K+2}, z_{K+2}`` and encoder 2 the primed
+bits in the same order.
+
+The three streams of K + 4 bits are, for ``k < K``, ``d0[k] = c[k]``,
+``d1[k] = z[k]`` and ``d2[k] = z'[k]``, where ``d0[k]`` and ``d1[k]`` are
+nulls for ``k < F`` and ``d2[k]`` never is. The twelve tail bits are placed as
+in TS 36.212, Section 5.1.3.2.2:
+
+========= ============== ============== ==============
+``n``     ``d0[n]``      ``d1[n]``      ``d2[n]``
+========= ============== ============== ==============
+K         ``x_K``        ``z_K``        ``x_{K+1}``
+K + 1     ``z_{K+1}``    ``x_{K+2}``    ``z_{K+2}``
+K + 2     ``x'_K``       ``z'_K``       ``x'_{K+1}``
+K + 3     ``z'_{K+1}``   ``x'_{K+2}``   ``z'_{K+2}``
+========= ============== ============== ==============
+
+This is the arrangement that the tail vector section reads back.
+
+The streams fill the circular buffer ``w`` of section "Rate recovery", with
+the same sub-block interleaver, column permutation, ``ND`` leading nulls and
+filler nulls. The output bits ``e_0`` to ``e_{E-1}`` are collected by one walk
+that visits ``q = (k0 + j) mod Ncb`` for ``j = 0, 1, 2, ...``, skips every null
+position, and takes ``w[q]`` as the next output bit until E bits are taken.
+Positions at or beyond Ncb are never sent, and neither are filler bits. When E
+exceeds the number ``N`` of non-null positions below Ncb, the walk goes round
+the buffer again and the bits repeat, so ``e_{n+N} = e_n``.
 
 Parameter checks
 ----------------
 
-A job is checked at dispatch, and a failing job touches no memory. The
-parameter error (``STATUS_PARAM``) covers:
+A job is checked at dispatch, and a failing job touches no memory. The checks
+of an encode job are listed in the interface note, section "Encode jobs". For
+a decode job the parameter error (``STATUS_PARAM``) covers:
 
-* an encode job or HARQ combining (not built),
 * early state decision enabled with a start iteration of 0,
 * K not in the LTE table, F not below K, f1 not in 1 to K - 1, f2 not in 0 to
   K - 1,
 * iteration limit outside 1 to 8, CRC length above 24, extrinsic scale outside
   1 to 16,
-* Ncb outside KPI to KW, E below 1 or above ``Ncb - 3 ND - 2F``,
-* an LLR or output address not a multiple of 8, or a soft-buffer output
-  address not a multiple of 8 when the job writes the soft buffer,
+* Ncb outside KPI to KW, E of 0,
+* E above ``Ncb - 3 ND - 2F`` with SB_WRITE clear, because further walks
+  read back the soft-buffer output (E up to 32,767 is accepted with SB_WRITE
+  set),
+* an LLR or output address not a multiple of 8, a soft-buffer output address
+  not a multiple of 8 with SB_WRITE set, or a soft-buffer input address not a
+  multiple of 8 with HARQ set,
 * a column-permutation table that is not a permutation of 0 to 31 when the
   job is dispatched.
 

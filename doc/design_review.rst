@@ -5,8 +5,7 @@ The architecture was reviewed before any RTL by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second reading of the plan added DR10 to DR12.
 Each finding below changed the plan. The last column names the test, assertion
-or run that covers it. A finding whose feature is not built yet keeps its rule
-in the specification and its case in the test plan.
+or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -34,10 +33,13 @@ in the specification and its case in the test plan.
      - high
      - In a job's first half-iteration every extrinsic-word field read is
        taken as zero and the changed flag is forced. In each decoder's first
-       half-iteration, boundary vectors read are all zero.
+       half-iteration, boundary vectors read are all zero. Decided-state words
+       are read only when a used flag, cleared by the decoder's first
+       half-iteration with decisions, says this job wrote them.
      - ``test-siso`` first-half-iteration cases with random memory contents,
-       ``retransmit`` (back-to-back jobs of one block, top level). The
-       decided-state part waits for early state decision.
+       ``retransmit``, ``esd_back_to_back`` and ``esd_after_reset`` (top
+       level), ``test-esd`` jobs after reset, ``esd_first`` of
+       ``test-model``
    * - DR3
      - A candidate decision at stage k is not reachable from the state decided
        at k - 1 in the same pass at high SNR.
@@ -45,23 +47,26 @@ in the specification and its case in the test plan.
      - A pipelined reachability check outside the metric loop accepts a
        candidate only if it is reachable from this pass's accepted decisions
        of k - 1 and k - 2.
-     - Not built yet (early state decision). Formal proof and the high-SNR
-       directed test are in the test plan.
+     - ``esd_high_snr`` (top level), the reachability assertions of
+       ``stn_esd`` and of the bound property checker, on in every test,
+       ``make formal-esd``
    * - DR4
      - Received decided bits used to prune branches contradict states the
        receiver decided earlier, also across a segment boundary at K = 40.
      - high
      - Received decided bits act as a-priori of the largest magnitude and keep
        their flag, but never prune or mask.
-     - Not built yet (early state decision). The rule is in the decoder note,
-       and the test is in the test plan.
+     - ``esd_k40`` and ``esd_conflict`` (top level), ``esd_disagree`` of
+       ``test-model``, ``make formal-esd`` across a segment boundary
    * - DR5
      - Two jobs combine into one soft buffer. A write error in the first
        leaves the buffer partly updated and the second combines with it.
      - high
      - Separate soft-buffer input and output addresses. A failed job marks the
        soft buffer invalid and dispatch halts until the host resumes.
-     - ``axi_err_sbwr``, ``axi_err_llr`` and ``halt_several`` (top level)
+     - ``axi_err_sbwr``, ``axi_err_llr``, ``halt_several``,
+       ``harq_err_sbwr`` and ``harq_err_sbrd`` (top level), ``test-ratedm``
+       error cases
    * - DR6
      - K = 40 with f1 = 3, f2 = 2 is not a permutation yet gives four distinct
        banks every cycle, so the collision check never fires.
@@ -78,22 +83,26 @@ in the specification and its case in the test plan.
      - The state-metric array is two-port. Decided-state words are written
        once, in a cycle with no read.
      - The no-double-access assertion of every RAM wrapper, on in all tests,
-       and ``test-prim`` negative cases
+       ``test-prim`` negative cases, and the single-access assertion of the
+       decided-state memory in ``stn_esd``
    * - DR8
      - The second decoder reads systematic at pi(j) and parity-2 at j, so
        parity-1 cannot sleep and the plan undercounted LLR reads.
      - medium
      - Two LLR word reads are counted in the second half-iteration, and only
        parity-2 sleeps in the first.
-     - ``test-llrmem`` chip-select check. The counter check waits for the
-       statistics.
+     - ``test-llrmem`` chip-select check, and the ``LLR_RD`` counter checked
+       against the model on every top-level job
    * - DR9
      - With CRC stopping and at most three mean iterations, the thesis's
        decision settings save nothing at the 1% frame-error-rate point.
      - high
      - Decisions take effect in the pass that makes them. Start iteration and
-       threshold are studied in the bit-exact model before the RTL.
-     - Not built yet (early state decision)
+       threshold are studied in the bit-exact model before the RTL. The study
+       and two redesigns of the gating reach at most 2.6% without losing
+       frames, so the 15% target is listed as missed.
+     - ``make esd-study``, ``make energy`` (accuracy note, sections "Early
+       state decision" and "Energy run")
    * - DR10
      - A job that fails before its first soft-buffer write (LLR read error,
        parameter error) lets the next job combine with a soft buffer that
@@ -111,7 +120,8 @@ in the specification and its case in the test plan.
      - The decoder note defines the flagged word: the extrinsic field holds
        the decided bit at full magnitude, and a decoder writes it back
        unchanged unless it decides the bit itself.
-     - Not built yet (early state decision). The rule is in the decoder note.
+     - ``esd_conflict`` (top level), ``esd_precedence`` and ``esd_disagree``
+       of ``test-model``, the flagged-word cases of ``test-siso``
    * - DR12
      - With 10-bit modular metrics, alpha plus beta on a strong channel with
        saturated a-priori values exceeds the modular range, so the extrinsic

@@ -50,11 +50,14 @@ ports, and the clock gate against ``sg13g2_lgcp_1``. Assertions are ignored.
 Mapping uses the slow corner library (1.08 V, 125 C) with ABC at a delay
 target of 15.625 ns and the same ``dont_use`` cells as the platform.
 
-The unit tops (``stn_csr``, ``stn_dma``, ``stn_ratedm``, ``stn_llrmem``,
-``stn_qpp``, the four ``stn_siso``, ``stn_stop`` and ``stn_sched``) stay
-separate modules. Each is flattened and mapped in its own Yosys process, all in
-parallel, while the parent maps the top level and then reads the mapped units
-back. The netlist is hierarchical at unit level only. Flip-flops are named
+The unit tops (``stn_csr``, ``stn_dma``, ``stn_ratedm``, ``stn_enc``,
+``stn_llrmem``, both ``stn_qpp``, the four ``stn_siso`` with their four
+``stn_esd``, ``stn_stop`` and ``stn_sched``) stay separate modules. Each is
+flattened and mapped in its own Yosys process, all in parallel, while the
+parent maps the top level and then reads the mapped units back. A unit inside
+another (the one-lane ``stn_qpp`` of the encoder, the ``stn_esd`` of each
+engine) is a black box in the run of its parent, so every unit is mapped
+once. The netlist is hierarchical at unit level only. Flip-flops are named
 after their registers with the suffix ``_reg``, so timing reports can be read
 against the RTL.
 
@@ -65,7 +68,8 @@ wrappers must have turned it into macros.
 
 ``area_<top>.txt`` gives, for each module, the standard cells, the flip-flops,
 the SRAM macros and the two areas, with the macro areas taken from their
-Liberty files.
+Liberty files. A module's row leaves out the units inside it, which have rows
+of their own, so the rows add up to the total.
 
 Constraints
 -----------
@@ -154,8 +158,9 @@ the straps and connect to the TopMetal1 stripes. ``VDDARRAY!`` is tied to
 
 The whole block has about 300,000 cells, far past the 40,000 cells at which
 the flow is run unit by unit. ``make pnr-siso`` lays out one ``stn_siso``
-engine with its ten macros, which holds the two add-compare-select loops and
-the largest macro count per unit. ``make pnr`` on ``stn_top`` is there for a
+engine with its macros, which holds the two add-compare-select loops. The
+layout results below are from the engine with ten macros, before its state
+metrics moved to three 64-word macros, and were not run again. ``make pnr`` on ``stn_top`` is there for a
 larger machine and was not run.
 
 Results
@@ -164,7 +169,11 @@ Results
 The numbers below were measured on the RTL at the time of writing. Synthesis
 and layout ran on an 8-core machine that other jobs kept loaded, so the wall
 times are long, and the synthesis time is given with the processor time of all
-its processes.
+its processes. The ``stn_top`` rows come from one ``make timing`` run (which
+synthesizes first) on the final RTL, with the state metrics in the 64-word
+macros and the encoder and early state decision in. The ``stn_siso`` rows and
+the layout rows are from earlier runs, before those changes, and those targets
+were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -174,25 +183,22 @@ its processes.
      - Value
      - Measured by
    * - ``stn_top`` standard cells
-     - 299,818
+     - 372,041
      - ``make synth``
    * - ``stn_top`` flip-flops
-     - 58,139
+     - 69,973
      - ``make synth``
    * - ``stn_top`` SRAM macros
-     - 97
+     - 96
      - ``make synth``
    * - ``stn_top`` area, cells and macros
-     - 5.28 and 4.11 mm\ :sup:`2`
-     - ``make synth``
-   * - ``make synth`` wall time and processor time
-     - 18 min and 9.3 min
+     - 6.40 and 4.14 mm\ :sup:`2`
      - ``make synth``
    * - ``stn_top`` worst setup slack, before layout
-     - 4.38 ns, no failing endpoint
+     - 4.20 ns, no failing endpoint
      - ``make timing``
    * - ``stn_top`` forward and backward ACS loops
-     - 8.84 and 8.67 ns
+     - 8.96 and 8.52 ns
      - ``make timing``
    * - ``stn_siso`` standard cells and flip-flops
      - 18,143 and 3,190
@@ -225,62 +231,6 @@ its processes.
      - 1 h 50 min
      - ``make pnr-siso``
 
-Cells, flip-flops and macros of ``make synth`` by unit:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - Unit
-     - Cells
-     - Flip-flops
-     - Macros
-     - Cell area (mm\ :sup:`2`)
-   * - ``stn_csr``
-     - 26,346
-     - 5,902
-     - 1
-     - 0.485
-   * - ``stn_dma``
-     - 75,573
-     - 15,945
-     - 0
-     - 1.312
-   * - ``stn_ratedm``
-     - 37,935
-     - 7,239
-     - 0
-     - 0.652
-   * - ``stn_llrmem``
-     - 2,968
-     - 366
-     - 56
-     - 0.049
-   * - ``stn_qpp``
-     - 15,805
-     - 1,177
-     - 0
-     - 0.205
-   * - ``stn_siso``, each of four
-     - 17,537 to 18,800
-     - 3,030 to 3,198
-     - 10
-     - 0.301 to 0.319
-   * - ``stn_stop``
-     - 61,255
-     - 13,437
-     - 0
-     - 1.193
-   * - ``stn_sched``
-     - 7,494
-     - 1,465
-     - 0
-     - 0.135
-
-Most of the flip-flops of ``stn_dma``, ``stn_stop``, ``stn_ratedm`` and
-``stn_csr`` are RAM wrapper arrays of 4,096 bits or less, which the wrappers
-build from flops.
-
 The tightest hold paths of the routed engine end at the data inputs of the
 alpha array macros, whose hold time is 0.62 ns at the slow corner, so hold is
 closest at the slow corner and not at the fast one. The flow repairs hold with
@@ -298,6 +248,172 @@ table was stopped after 20 minutes, so those two tables are not covered.
 The worst path of the block before layout runs from ``i_rst_n`` through the
 valid gating of ``stn_dma`` to ``o_axi_awvalid``, ``o_axi_wvalid`` and
 ``o_axi_arvalid``. It is a path from input to output, so it gets only the 40%
-of the period left by the two port delays. The worst register path is in the
-address walk of ``stn_ratedm`` (``u_walk.row_r`` to ``u_walk.geom_r``) at
-4.53 ns.
+of the period left by the two port delays. The worst register path ends in
+the rate-matching walk of ``stn_enc`` (``u_walk.active_r``) at 4.46 ns, and
+the next ones in the address walk of ``stn_ratedm`` (``u_walk.group_r``).
+
+Area by unit
+------------
+
+``make synth`` prints ``build/syn/area_stn_top.txt`` when it ends. The table
+below comes from that file. A unit inside another has its own row, and the row
+of its parent leaves it out. The macro areas are those of the Liberty files.
+The figures were measured on the RTL at the time of writing and must be
+measured again after a change of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 13 13 10 15 15
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Macros
+     - Cell area (mm\ :sup:`2`)
+     - Macro area (mm\ :sup:`2`)
+   * - ``stn_csr``
+     - 35,958
+     - 8,078
+     - 1
+     - 0.661
+     - 0.049
+   * - ``stn_dma``
+     - 75,573
+     - 15,945
+     - 0
+     - 1.312
+     - 0.000
+   * - ``stn_ratedm``
+     - 39,382
+     - 7,640
+     - 0
+     - 0.688
+     - 0.000
+   * - ``stn_enc``, without its ``stn_qpp``
+     - 9,364
+     - 1,373
+     - 3
+     - 0.146
+     - 0.222
+   * - ``stn_qpp`` of the encoder, one lane
+     - 4,297
+     - 408
+     - 0
+     - 0.059
+     - 0.000
+   * - ``stn_qpp`` of the decoder, four lanes
+     - 15,837
+     - 1,177
+     - 0
+     - 0.204
+     - 0.000
+   * - ``stn_llrmem``
+     - 3,150
+     - 366
+     - 56
+     - 0.050
+     - 2.352
+   * - ``stn_siso``, each of four, without its ``stn_esd``
+     - 18,101 to 19,149
+     - 3,121 to 3,290
+     - 8
+     - 0.309 to 0.326
+     - 0.298
+   * - ``stn_esd``, each of four
+     - 7,242
+     - 1,307
+     - 1
+     - 0.124
+     - 0.080
+   * - ``stn_stop``
+     - 66,253
+     - 13,437
+     - 0
+     - 1.184
+     - 0.000
+   * - ``stn_sched``
+     - 18,989
+     - 3,348
+     - 0
+     - 0.323
+     - 0.000
+   * - ``stn_top`` glue
+     - 42
+     - 0
+     - 0
+     - 0.000
+     - 0.000
+   * - Total
+     - 372,041
+     - 69,973
+     - 96
+     - 6.398
+     - 4.137
+
+Each engine holds its state metrics in three ``RM_IHPSG13_2P_64x32_c2``
+macros (0.158 mm\ :sup:`2`) instead of five ``RM_IHPSG13_2P_256x16_c2_bm_bist``
+macros (0.288 mm\ :sup:`2`), because the array always writes whole words
+(see the primitives note). This takes 0.519 mm\ :sup:`2` of macro area out of
+the four engines.
+
+Arrays in flops
+---------------
+
+The RAM wrappers build every array of 4,096 bits or less from flops. The
+arrays below are those of more than 2 kbit, counted by unit where one unit
+holds several wrappers of the same kind. The sizes come from
+``build/syn/memories_*.txt``, which lists every inferred memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 10 46
+
+   * - Array
+     - Wrappers and size
+     - Bits
+     - Why flops
+   * - ``stn_dma`` read buffers, streams 0 and 1
+     - 2P, 64 x 64 each
+     - 8,192
+     - Whole-word writes, one push and one pop per cycle, so a pair of
+       ``RM_IHPSG13_2P_64x32_c2`` per buffer would fit (0.105
+       mm\ :sup:`2` a buffer). Kept in flops by the 4,096-bit rule. Every
+       beat of every transfer passes through a buffer, and the datasheet
+       gives 29.6 pJ per macro access at the typical corner, so the pair would
+       spend about 59 pJ on each push and each pop of a 64-bit beat.
+   * - ``stn_dma`` read buffer, stream 2
+     - 2P, 16 x 64
+     - 1,024
+     - Listed with its stream. A 64-word macro would be three quarters empty
+   * - ``stn_dma`` write buffers
+     - 2P, 32 x 72 and two of 16 x 72
+     - 4,608
+     - The 64-word macros would be half or three quarters empty, and a
+       72-bit word needs four 22-bit or three 32-bit macros
+   * - ``stn_stop`` hard-decision buffers
+     - 1P with bit mask, 48 x 32, two buffers of four banks
+     - 12,288
+     - The smallest single-port macro, 64 x 64, would use 1,536 of its 4,096
+       bits per bank, eight macros of 0.050 mm\ :sup:`2`
+   * - ``stn_csr`` completion store
+     - 2P, 14 lanes of 16 x 32 (one of 16 x 21)
+     - 6,992
+     - All lanes are written together, and a register read enables only the
+       lane it returns. A lane of 16 words would fill a quarter of a 64-word
+       macro, and one 16 x 437 array in macros would enable all of them on
+       every read
+   * - ``stn_ratedm`` column buffers
+     - 2P, eight of 96 x 6
+     - 4,608
+     - 96 words need two 64-word macros per buffer, sixteen macros for 4,608
+       bits
+   * - ``stn_siso`` small arrays, each engine
+     - 2P, 64 x 16 stages and 64 x 10 normalization terms, and the exchange
+       stores
+     - 1,896 to 2,056
+     - No single array reaches 2 kbit. Listed because the four engines
+       together hold about 8 kbit
+
+The interleaver check of ``stn_sched`` has a constant table of 3,072 bits
+(the odd prime factors of every K). It is a ROM, built as logic, and holds no
+state.

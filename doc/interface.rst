@@ -18,6 +18,8 @@ port                dir    width   meaning
 =================== ====== ======= =============================================
 ``i_clk``           in     1       clock, 64 MHz
 ``i_rst_n``         in     1       synchronous reset, active low
+``i_test_mode``     in     1       forces every clock gate open for scan, tie
+                                   low in function
 ``i_axil_awvalid``  in     1       AXI4-Lite write address
 ``o_axil_awready``  out    1
 ``i_axil_awaddr``   in     12      byte address, low two bits ignored
@@ -222,8 +224,10 @@ word           bits   field     meaning
 ============== ====== ========= ==============================================
 
 The parameter checks and the error codes they give are listed in the decoder
-note. In this release encode jobs, HARQ combining and early state decision are
-not built, and a job that asks for one ends with a parameter error.
+note, and those of an encode job in section "Encode jobs" below. A decode job
+with SB_WRITE clear must have E at most ``Ncb - 3 ND - 2F``, so it makes a
+single walk of the circular buffer. With SB_WRITE set, E can be up to 32,767,
+because the further walks read back the soft-buffer output.
 
 Completion
 ----------
@@ -270,13 +274,13 @@ enable high for the job, one per wrapper and cycle, and saturates at
 HALF_ITERS with the CRC sweeps of their hard decisions, and the output. The
 work of a half-iteration that a CRC stop aborts or drops depends on when the
 verdict arrives, so it is kept apart in counter 10. The rules that give each
-counter exactly are in the access-counter section below. A job that ends
+counter exactly are in section "Access counters" below. A job that ends
 with a non-zero status reports every counter as zero.
 
 ============ ==================================================
 status       meaning
 ============ ==================================================
-0x00         decoded
+0x00         decoded or encoded
 0x01         parameter error, found at dispatch
 0x02         (f1, f2) is not a permutation, found at dispatch
 0x03         bank collision during decode
@@ -290,6 +294,116 @@ set on a job with SB_WRITE that ends with status 0x01 or 0x02 at dispatch or
 with an AXI error on the LLR read, soft-buffer read or soft-buffer write
 stream.
 
+Access counters
+---------------
+
+A counter adds one for every RAM wrapper of its class and every cycle in which
+that wrapper's read or write enable is high, so it counts exactly what the
+macros or flop arrays see. Each access is counted for the job whose stage made
+it, so the load, decode and output of overlapping jobs never mix. The counts
+below follow from the job's parameters and from the decoder's own decisions
+(decoder note, section "Early state decision"), and counters 0 to 9 do not
+depend on the AXI4 timing.
+
+=== ================ ===========================================================
+m   counter          wrappers
+=== ================ ===========================================================
+0   ``LLR_RD``       systematic and parity-1 word, parity-2 word, per set and
+                     bank (16)
+1   ``LLR_WR``       the same 16
+2   ``EXTR_RD``      even-row and odd-row half of each extrinsic bank (8)
+3   ``EXTR_WR``      the same 8
+4   ``METRIC_RD``    forward-metric array of each engine, read port (4)
+5   ``METRIC_WR``    forward-metric array of each engine, write port (4)
+6   ``DECIDED_RD``   decided-state memory of each engine (4)
+7   ``DECIDED_WR``   the same 4
+8   ``BOUNDARY``     boundary-metric memory of each engine, reads and writes (4)
+9   ``HARD``         each bank of the two hard-decision buffers, reads and
+                     writes (8)
+10  ``DROPPED``      all of the above, by half-iterations after the last one used
+=== ================ ===========================================================
+
+The normalization and stage-input arrays of the engines, the column buffers
+of rate recovery, the DMA buffers, the tail registers, the completion store
+and the encoder's own buffers are in no class. An encode job reports zero in
+every counter.
+
+We write W = K / 4, NW = ceil(W / 32) and U = ceil(W / 4) for the job's block
+size, H for its half-iterations used (``HALF_ITERS``), L for its CRC length,
+S for its early-state-decision start iteration and WK for the walks of its
+load (decoder note, section "Rate recovery"). R is the number of 32-bit
+hard-decision words that hold positions F to K - 1. With ``b = floor(F / W)``
+and ``r = F mod W``, it is ``R = (4 - b) NW - floor(r / 32)``.
+
+The load writes each of the 3K set positions once per walk, systematic and
+parity-1 as separate masked writes of word 1, so ``LLR_WR = 3 K WK``. The
+twelve tail values go to registers and are not counted.
+
+Half-iteration ``h`` of decoder ``d`` (1 for odd ``h``) adds:
+
+================ =============================================================
+counter          accesses in half-iteration ``h``
+================ =============================================================
+``LLR_RD``       K for odd ``h``, 2K for even ``h``
+``EXTR_RD``      0 for ``h = 1``, K otherwise
+``EXTR_WR``      K
+``METRIC_RD``    K - D(h)
+``METRIC_WR``    K - D(h)
+``DECIDED_RD``   V(h) for ``h >= 2S + 1``, else 0
+``DECIDED_WR``   G(h) for ``h >= 2S - 1``, else 0
+``BOUNDARY``     4 (NW - 1) writes, and 4 (NW - 1) reads when ``h >= 3``
+``HARD``         K writes, and R reads of the CRC sweep when L > 0
+================ =============================================================
+
+Here D(h) is the number of stages of decoder ``d`` that are decided at the
+end of ``h``, whether earlier or in ``h``. G(h) is the number of
+decided-state words, over the four engines, that hold a stage accepted in
+``h``, and V(h) the number of words of decoder ``d`` that hold a stage decided
+before ``h`` (the words whose used flag is set when ``h`` starts). Without
+early state decision D(h), G(h), V(h) and both decided-state counts
+are zero.
+
+Counters 0 and 2 to 8 are the sums over ``h = 1`` to H. ``HARD`` is that sum
+plus R, the reads of the output. Every half-iteration up to H has its CRC
+sweep when L > 0, whether or not CRC stopping is on. Note that the first
+half-iteration of a job reads no extrinsic word, because every field of it
+would be taken as zero. Each decoder's first half-iteration reads no boundary
+vector, since it starts from equiprobable vectors, but writes its own. A write
+that waits in the extrinsic memory's holding register is counted once, when
+it reaches the RAM.
+
+With early state decision off the totals are:
+
+* ``LLR_RD = K (H + floor(H / 2))``,
+* ``EXTR_RD = K (H - 1)``, ``EXTR_WR = K H``,
+* ``METRIC_RD = METRIC_WR = K H``,
+* ``BOUNDARY = 4 (NW - 1) (2H - 2)`` for H of 2 or more, and 4 (NW - 1) for
+  H = 1,
+* ``HARD = K H + R`` plus ``H R`` when L > 0.
+
+For example, K = 6,144 with F = 0, L = 24 and H = 12 gives R = 192, so
+``LLR_RD`` = 110,592, ``LLR_WR`` = 18,432, ``EXTR_RD`` = 67,584,
+``EXTR_WR``, ``METRIC_RD`` and ``METRIC_WR`` = 73,728, ``BOUNDARY`` = 4,136
+and ``HARD`` = 76,224.
+
+Dropped half-iterations
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The CRC verdict of half-iteration H comes after its sweep, and by then
+half-iteration H + 1 may be running or even finished. When the verdict stops
+the job, H + 1 is aborted or its result is discarded, and every access it made,
+of every class, goes to ``DROPPED`` instead of counters 0 to 9. It has no CRC
+sweep. How far H + 1 got depends on when it could take a hard-decision buffer,
+which can wait for the output of the previous job and so for the AXI4 timing,
+so only bounds are given for this counter:
+
+* ``DROPPED`` is zero unless the stop reason is CRC. A half-iteration after
+  the iteration limit is never started, and neither is one after a
+  half-iteration that the sign-stability rule will end.
+* With a CRC stop, ``DROPPED`` is at most the accesses of a whole
+  half-iteration H + 1 by the table above, with D(H + 1) = 0,
+  G(H + 1) = V(H + 1) = 4U and no sweep.
+
 Memory formats
 --------------
 
@@ -297,10 +411,94 @@ Memory formats
   little-endian in the 64-bit beats. A positive value favours bit 0. -128 is
   read as -31, like every value beyond [-31, 31].
 * Soft buffer: Ncb signed bytes, byte ``q`` holding circular-buffer position
-  ``q``, nulls stored as zero.
+  ``q``, nulls stored as zero. A byte read from SB_IN is saturated to
+  [-31, 31] like a channel LLR, and bytes at null positions are read but not
+  used. Bytes at SB_IN and SB_OUT from offset Ncb on are never read or
+  written.
 * Decoded bits: ``ceil((K - F) / 8)`` bytes, bit ``n`` of the block after the
   filler in byte ``n / 8`` at bit ``n mod 8``, the last byte padded with
   zeros. Bytes after the last are not written.
+
+Encode jobs
+-----------
+
+A descriptor with TYPE = 1 is an encode job. The encoder reads the K - F
+information bits from ``LLR_ADDR``, encodes the block and writes E
+rate-matched bits for the job's redundancy version to ``OUT_ADDR``. The
+arithmetic is in the decoder note, section "Encoder and rate matching". The
+encoder runs beside the decode pipeline, so encode jobs overlap with the
+decode jobs around them, but they are dispatched and completed in ring order
+with them, each exactly once, under the rules above.
+
+=============== ===============================================================
+field           use in an encode job
+=============== ===============================================================
+TYPE            1
+IRQ             interrupt on completion
+RV              redundancy version, which gives k0
+K, F            block size from the LTE table, filler bits (below K)
+F1, F2          QPP of the second constituent encoder
+E               rate-matched bits to write, 1 to 32,767
+NCB             circular-buffer length, KPI to KW
+LLR_ADDR        information bits, a multiple of 8
+OUT_ADDR        rate-matched bits, a multiple of 8
+TAG             copied to the completion
+=============== ===============================================================
+
+The other fields (HARQ, SB_WRITE, MODE, CRC_STOP, ESD, ITER, SIGN, SCALE,
+CRC_LEN, POLY, THRESH, START, SB_IN and SB_OUT) are ignored and are not
+checked. The column permutation is the ``PERM`` table in force when the job
+is dispatched.
+
+An encode job is checked at dispatch and ends with ``STATUS_PARAM`` (0x01)
+when K is not in the LTE table, F is not below K, f1 is not in 1 to K - 1, f2
+is not in 0 to K - 1, E is zero, Ncb is outside KPI to KW, ``LLR_ADDR`` or
+``OUT_ADDR`` is not a multiple of 8, or ``PERM`` is not a permutation of 0 to
+31. A job that passes these checks and whose (f1, f2) is not a permutation
+ends with ``STATUS_QPP`` (0x02). A job refused at dispatch reads and writes no
+memory. E has no upper bound beyond its field, because an E above the non-null
+positions of the circular buffer repeats bits.
+
+* Information bits: ``ceil((K - F) / 8)`` bytes at ``LLR_ADDR``, bit ``n``
+  of the information bits (block position F + n) in byte ``n / 8`` at bit
+  ``n mod 8``. Bits of the last byte beyond K - F are ignored. The read moves
+  whole 8-byte beats, so up to seven bytes after the last are read as well and
+  ignored.
+* Rate-matched bits: ``ceil(E / 8)`` bytes at ``OUT_ADDR``, bit ``e_n`` in byte
+  ``n / 8`` at bit ``n mod 8``, the last byte padded with zeros. Exactly these
+  bytes are written, and bytes after the last are not.
+
+The encoder runs one encode job at a time in ring order. It reads all the
+information bits of a job before it writes any output, and it starts the next
+encode job only after every write response of the current one has arrived. An
+encode job of K = 6,144 and E = 18,444 completes within 26,000 cycles of its
+first read request.
+
+A bus error ends an encode job and touches no other job:
+
+* An SLVERR or DECERR on the encoder input read (ID 4) ends the job with
+  status 0x14. Nothing has been written to the output buffer.
+* An SLVERR or DECERR on the encoder output write (ID 5) ends the job with
+  status 0x15. Each byte from ``OUT_ADDR`` to ``OUT_ADDR + ceil(E / 8) - 1``
+  then holds either its old value or its encoded value, in any mix, and no
+  byte outside that range is written.
+
+An encode job never halts dispatch. Its completion has:
+
+=============== ===============================================================
+field           value
+=============== ===============================================================
+STATUS          0x00 when the bits were written, else as above
+STOP, CRC       0
+SB_INVALID      0
+HALT            0
+HALF_ITERS      0
+CYCLES          cycles from the information-bit read request to the
+                completion, counted as for a decode job, 0 for a job that
+                failed at dispatch
+TAG             the descriptor's tag
+ACCESS[m]       0
+=============== ===============================================================
 
 Where requests meet
 -------------------
@@ -313,11 +511,25 @@ Where requests meet
   first. Each channel serves one access at a time.
 * A completion word read below ``CQ_PI`` is final. A read at or beyond
   ``CQ_PI`` returns whatever the slot holds and may change.
+* The soft buffer is read and written in walk order, bytes ``k0`` to
+  ``Ncb - 1`` first and then bytes 0 to ``k0 - 1``. The first walk reads SB_IN
+  in a HARQ job and no soft buffer in a first transmission. With SB_WRITE,
+  every walk writes all Ncb bytes of SB_OUT once, and every walk after the
+  first reads all Ncb bytes of SB_OUT back, with its first read issued after
+  every write response of the walk before has arrived.
+* SB_IN may equal SB_OUT. Each byte is then read before its combined value is
+  written, so the job combines with the old contents. If the two buffers
+  overlap without being equal, the order is free and the result is undefined.
+  An LLR buffer that overlaps SB_OUT likewise gives an undefined result.
 * A job's load ends only after all its soft-buffer writes are acknowledged,
   and loads run one at a time in ring order, so a later job that reads the
   same soft buffer sees the new contents.
 * A job's decoded-bit writes can overlap later jobs' reads. If a job's output
   buffer overlaps a later job's input, the order is free and the later job may
   read either value.
-* Two jobs may write the same output buffer. Their writes land in ring order
-  because outputs run one at a time in ring order.
+* Two decode jobs may write the same output buffer. Their writes land in ring
+  order because outputs run one at a time in ring order. The same holds for
+  two encode jobs, because the encoder runs one job at a time.
+* An encode job and a decode job run at the same time. If the buffer one of
+  them writes overlaps a buffer the other reads or writes, the order is free,
+  whichever comes first in the ring.

@@ -4,7 +4,8 @@ Microarchitecture
 The block is a three-stage job pipeline (load, decode, output) behind a
 descriptor ring. ``stn_csr`` owns the ring and the completion queue,
 ``stn_sched`` owns every job from dispatch to its report, and the data units
-are slaves of ``stn_sched``. Types and widths are in ``stn_pkg``.
+are slaves of ``stn_sched``. Encode jobs leave the pipeline at dispatch and
+run in ``stn_enc`` beside it. Types and widths are in ``stn_pkg``.
 
 .. code-block:: text
 
@@ -82,8 +83,9 @@ Write stream ``w``:
 ~~~~~~~~~~~~~~~~~~~
 
 ``stn_sched`` starts a load with ``i_start`` (pulse) and the job's
-descriptor. ``stn_ratedm`` drives the LLR-read and soft-buffer-write streams
-itself and writes the LLR set that ``stn_sched`` names to ``stn_llrmem``:
+descriptor. ``stn_ratedm`` drives the LLR-read, soft-buffer-read and
+soft-buffer-write streams itself and writes the LLR set that ``stn_sched``
+names to ``stn_llrmem``:
 
 * word 1 port per bank ``b``: ``o_ld1_valid[b]``, ``o_ld1_field[b]`` (SYS or
   PAR1), ``o_ld1_row[b]``, ``o_ld1_value[b]``,
@@ -93,10 +95,11 @@ itself and writes the LLR set that ``stn_sched`` names to ``stn_llrmem``:
   ``o_tail_value``.
 
 Natural position ``n < K`` is bank ``n / W``, row ``n mod W``. Every position
-of the set, the twelve tail values included, is written before ``o_done``.
-``o_done`` (pulse) comes with ``o_status`` (OK or the AXI stream error) once
-every soft-buffer write response has arrived. ``o_first_fetch`` pulses when
-the first LLR read command is accepted.
+of the set, the twelve tail values included, is written once in each walk of
+the circular buffer, so a job of ``WK`` walks writes each ``WK`` times and the
+last write holds the final value. ``o_done`` (pulse) comes with ``o_status``
+(OK or the AXI stream error) once every soft-buffer write response has
+arrived. ``o_first_fetch`` pulses when the first LLR read command is accepted.
 
 ``stn_qpp``
 ~~~~~~~~~~~
@@ -125,7 +128,9 @@ cycles, and answers ``o_done`` with ``o_valid``.
   lane ``t``. Decoder 1 reads systematic and parity-1 at (bank t, row) and
   the extrinsic word at the same place. Decoder 2 reads systematic at
   (bank[t], row), parity-2 at (bank t, row_nat) and the extrinsic word at
-  (bank[t], row), each routed to lane ``t``.
+  (bank[t], row), each routed to lane ``t``. ``i_rd_extrinsic`` low skips
+  the extrinsic read, which ``stn_top`` does in the first half-iteration of
+  a job, and the extrinsic fields of the data are then undefined.
 * Write side: ``i_wr_valid``, ``i_wr_row``, ``i_wr_bank[4]``,
   ``i_wr_data[4]`` (``extr_word_t``). ``o_wr_idle`` is high when the holding
   register is empty.
@@ -137,9 +142,10 @@ cycles, and answers ``o_done`` with ``o_valid``.
 Parameters ``FIRST`` (engine 0) and ``LAST`` (engine 3). Per job:
 ``i_mode``, ``i_scale``, ``i_seg_len`` (W) and ``i_tail``. Per
 half-iteration: ``i_start`` (pulse) with ``i_dec`` (0 for decoder 1),
-``i_first_job`` (h = 1) and ``i_first_dec`` (h is 1 or 2). ``i_abort``
-(pulse) returns the engine to idle at once and drops the rest of the
-half-iteration.
+``i_first_job`` (h = 1), ``i_first_dec`` (h is 1 or 2), ``i_esd_thresh``
+(T), ``i_esd_decide`` (early state decision on and h >= 2S - 1) and
+``i_esd_read`` (on and h >= 2S + 1). ``i_abort`` (pulse) returns the engine
+to idle at once and drops the rest of the half-iteration.
 
 * Input: W stages in forward order on consecutive cycles, ``i_in_valid``,
   ``i_in`` (``siso_in_t``).
@@ -149,6 +155,20 @@ half-iteration.
   segment end, to engine t + 1) and ``o_seg_beta_valid``/``o_seg_beta`` (beta
   at the segment start, to engine t - 1). The receiver keeps them per decoder
   for its next half-iteration of that decoder.
+* Access strobes: ``o_acc_metric_rd``, ``o_acc_metric_wr``,
+  ``o_acc_decided_rd``, ``o_acc_decided_wr``, ``o_acc_boundary_rd`` and
+  ``o_acc_boundary_wr``, each high exactly when its RAM wrapper enable is
+  high. They belong to the engine's gated clock.
+
+``stn_esd``
+~~~~~~~~~~~
+
+One instance inside each ``stn_siso``. It takes the forward unit's stream of
+normalized alpha vectors, decides stages, returns the vector to store and the
+write enable of the alpha array in the same cycle, keeps the decided-state
+memory of its segment for both decoders, and answers the backward and
+extrinsic units' per-stage questions from a 64-entry stage record. Its ports
+and timing are in the early-state-decision note.
 
 ``stn_stop``
 ~~~~~~~~~~~~
@@ -170,10 +190,85 @@ half-iteration.
   ``i_out_f``, then ``o_out_valid``, ``i_out_ready``, ``o_out_data`` (64-bit
   beats of packed decoded bits), ``o_out_last`` and ``o_out_done`` (pulse
   with the last beat taken).
+* ``o_sign_due``, combinational and read with ``i_hi_done``, is set when the
+  sign-stability rule will end the job at ``i_hi_h``. ``stn_sched`` then
+  starts no further half-iteration and waits for the verdict, as it does at
+  the iteration limit. The CRC rule still comes first at the verdict.
+
+``stn_enc``
+~~~~~~~~~~~
+
+``stn_sched`` hands a checked encode job to ``stn_enc`` with ``i_start``
+(pulse) and ``i_desc``, and ``stn_enc`` samples ``i_perm`` with it. The
+encoder drives read stream 2 and write stream 2 itself. ``o_first_fetch``
+pulses when its read command is accepted, and ``o_done`` (pulse) comes with
+``o_status`` (OK, ``STATUS_AXI_ENC_RD`` or ``STATUS_AXI_ENC_WR``) after the
+last write response, or after the read error. ``o_busy`` is high from the
+start to the done pulse. The encoder holds one job at a time, and the
+encode stage of ``stn_sched`` (``stn_sched_encode``) takes the next encode job
+from dispatch only after it has reported the last one.
+
+Access counters
+~~~~~~~~~~~~~~~
+
+Every RAM wrapper of a counted class hands its own enable to
+``stn_sched_stats`` (inside ``stn_sched``) through one ``acc_events_t``
+(``stn_sched_pkg``), one bit per wrapper and cycle:
+
+================ ============== ================================================
+field            source         enables
+================ ============== ================================================
+``llr_rd``       ``stn_llrmem`` word 1 and word 2 of each bank, ORed over the
+``llr_wr``                      two sets (reads go to one set, writes to the
+                                other)
+``extr_rd``      ``stn_llrmem`` even and odd half of each extrinsic bank
+``extr_wr``
+``metric_rd``    ``stn_siso``   alpha array, per engine
+``metric_wr``
+``decided_rd``   ``stn_siso``   decided-state memory, per engine
+``decided_wr``
+``boundary_rd``  ``stn_siso``   boundary memory, per engine
+``boundary_wr``
+``hard_wr``      ``stn_stop``   each bank, ORed over the two buffers
+``sweep_rd``     ``stn_stop``   any bank read by the CRC sweep
+``out_rd``       ``stn_stop``   any bank read by the decoded-bit output
+================ ============== ================================================
+
+The engine strobes come from the gated clock domain, so ``stn_top`` ANDs them
+with the engine's gate enable (or test mode) before they leave.
+
+``stn_sched_stats`` registers the strobes together with the stage events, so
+an access and an event of one cycle stay in order, and counts one stage later:
+
+* The load writes count per LLR set, from ``o_load_start`` of that set.
+* The decode stage takes the set's count at its take and then keeps two
+  half-iteration slots, chosen by the parity of the running ``h``. The
+  verdict of ``h`` adds slot ``h mod 2`` and the count of the CRC sweep to the
+  job's totals and clears them. Half-iteration ``h + 2`` needs the buffer that
+  this verdict frees, so the slot is quiet when it is cleared.
+* At the hand-over to the output stage, whatever is left in the slots
+  belongs to half-iterations after the last verdict and becomes ``DROPPED``.
+* The output stage adds its reads to ``HARD``. The report takes the totals
+  when the output stage's report is granted, and zero for any other report
+  and for a status other than OK.
+
+Per-cycle increments are a few bits wide, the slots are 17 bits (a
+half-iteration at K = 6,144 makes at most about 46,500 accesses), and the
+32-bit totals saturate at all-ones. Assertions check that no slot overflows,
+that nothing lands in a slot or the sweep count in its clearing cycle, and that
+the output reads of a job are over before its report.
 
 Clock enables and chip selects
 ------------------------------
 
-``stn_sched`` drives one clock-gate enable per SISO engine and one for the
-rate-recovery unit. Each memory wrapper's chip select is high only in cycles
-with an access.
+``stn_sched`` drives one clock-gate enable per SISO engine, one for the
+rate-recovery unit and one for the encoder, which is open only while an encode
+job runs. Each memory wrapper's chip select is high only in cycles
+with an access, and the access counters count exactly these chip selects. The
+first half-iteration of a job reads no extrinsic word, parity-2 is read by
+the second decoder only, a decided stage reads and writes no alpha, and no
+half-iteration is started after one that the iteration limit or the
+sign-stability rule ends.
+
+The ``i_test_mode`` input of ``stn_top`` drives the test enable of every
+``stn_clkgate``, so scan sees every clock open. It is tied low in function.

@@ -2,8 +2,8 @@ Scheduler and top level
 =======================
 
 ``stn_sched`` owns every job from the moment it takes the descriptor until its
-report reaches ``stn_csr``. It is a pipeline of four stages, and each stage
-holds at most one job. The data units (``stn_ratedm``, ``stn_llrmem``,
+report reaches ``stn_csr``. It is a pipeline of four stages with an encode
+stage beside it, and each stage holds at most one job. The data units (``stn_ratedm``, ``stn_llrmem``,
 ``stn_qpp``, the four ``stn_siso`` engines, ``stn_stop`` and the decoded-bit
 stream of ``stn_dma``) only act on its commands. ``stn_top`` instantiates all
 units and connects them, and holds nothing but wiring and the clock gates.
@@ -19,6 +19,9 @@ module                     role
 ``stn_sched_load``         load timing, LLR set choice, ``stn_ratedm`` control
 ``stn_sched_decode``       half-iteration sequencer
 ``stn_sched_output``       decoded-bit write and the final report
+``stn_sched_encode``       encode jobs: start, clock gate and report of
+                           ``stn_enc``
+``stn_sched_stats``        per-job SRAM access counters
 ``stn_sched``              the stages, report arbitration, cycle count
 ========================== ==================================================
 
@@ -34,7 +37,13 @@ load         waiting for its start, loading, loaded    the decode stage takes it
                                                        error is reported
 decode       QPP setup, half-iterations, drain         the output stage takes it
 output       decoded-bit write                         its report is taken
+encode       an encode job, from dispatch              ``stn_enc`` is done and its report is
+                                                       taken
 ============ ========================================= ==========================================
+
+An encode job leaves dispatch for the encode stage instead of the load stage,
+so it runs beside the decode pipeline. Reports still reach ``stn_csr`` in any
+order of slots, and ``stn_csr`` posts them in ring order.
 
 A job that fails leaves from the stage where it failed. Dispatch, load and
 output each offer a report, and a single report register sends one per cycle
@@ -44,7 +53,9 @@ earlier job that is still decoding.
 
 ``CYCLES`` is counted from the ``o_first_fetch`` pulse of the job's load to
 the cycle its report is offered. A job refused at dispatch reports 0. The
-access counters are reported as zero.
+access counters come from ``stn_sched_stats``, which attributes every RAM
+enable to the job of the stage that made it (interface note, section "Access
+counters").
 
 Dispatch and the halt rule
 --------------------------
@@ -53,7 +64,6 @@ A descriptor is checked in two register stages (block geometry, then every
 range check of the decoder note) and then, if it passed, by
 ``stn_qpp_check``, which answers about a dozen cycles later. A job that fails
 is reported with ``STATUS_PARAM`` or ``STATUS_QPP`` and touches nothing else.
-Encode, HARQ and early-state-decision jobs fail with ``STATUS_PARAM``.
 
 A job with ``SB_WRITE`` that fails at dispatch (either status) or in its load
 is reported with ``SB_INVALID`` and ``HALT``. ``stn_csr`` halts dispatch from
@@ -81,10 +91,11 @@ toward a limit (idle, draining or handing off), and otherwise when the decode
 stage's estimate of the cycles left is at most the load estimate. Both
 estimates avoid division:
 
-* load: ``max(E / 8, KPI / 8 + Ncb / 8) + 64``, the LLR reads at eight bytes
-  a cycle or the column drain of the walk. A margin of ``m / 16`` of this
-  value is added, with ``m`` from 0 to 7 learned from the loads that ended with
-  ``STATUS_OK``. ``m`` grows by one after a load that took longer than its
+* load: ``max(B / 8, KPI / 8 + Ncb / 8) + 64``, the reads at eight bytes a
+  cycle or the column drain of the walk. B is E, plus Ncb for a HARQ job, plus
+  E again when E is above Ncb and the walk repeats. A margin of ``m / 16`` of
+  this value is added, with ``m`` from 0 to 7 learned from the loads that ended
+  with ``STATUS_OK``. ``m`` grows by one after a load that took longer than its
   estimate and shrinks by one after one that ended more than 1/16 early. This
   follows the real memory latency without a per-system constant.
 * decode: at each half-iteration start, ``(2 L - h + 1) (W + 48)`` plus the
@@ -98,9 +109,12 @@ Half-iteration sequence
 -----------------------
 
 On entry the decode stage starts the QPP setup, which takes about a hundred
-cycles at any K. Half-iterations are numbered from 1. Half-iteration ``h`` runs decoder 2 when
-``h`` is even, and the engines get ``i_first_job`` for ``h = 1`` and
-``i_first_dec`` for ``h <= 2``.
+cycles at any K. Half-iterations are numbered from 1. Half-iteration ``h``
+runs decoder 2 when ``h`` is even, and the engines get ``i_first_job`` for
+``h = 1`` and ``i_first_dec`` for ``h <= 2``. With early state decision on and
+start iteration S, they also get ``i_esd_decide`` for ``h >= 2S - 1`` and
+``i_esd_read`` for ``h >= 2S + 1``, with the job's threshold. The settings
+travel with the job record from the load stage.
 
 ============== ===========================================================
 cycle          action
@@ -122,7 +136,10 @@ cycle          action
 ============== ===========================================================
 
 So half-iteration ``h + 1`` never reads before every extrinsic of ``h`` is in
-memory. After the barrier of ``h = 2 L`` no further half-iteration starts.
+memory. After the barrier of ``h = 2 L`` no further half-iteration starts, and
+neither does one after a barrier at which ``stn_stop`` reports that the
+sign-stability rule will end the job (``o_sign_due``), because its result
+would only be dropped.
 
 The verdicts of ``stn_stop`` are registered once. A stopping verdict names
 the output buffer and ends the job:
@@ -180,11 +197,11 @@ Top level
 * ``o_seg_alpha`` of engine ``t`` to ``i_seg_alpha`` of ``t + 1``, and
   ``o_seg_beta`` of ``t`` to ``i_seg_beta`` of ``t - 1``, with the outer
   inputs tied to zero,
-* ``stn_sched`` to DMA write stream 1 (decoded bits).
+* ``stn_sched`` to DMA write stream 1 (decoded bits),
+* ``stn_enc`` to DMA read stream 2 and write stream 2, with its own one-lane
+  ``stn_qpp`` inside.
 
-The soft-buffer read stream and both encoder streams have no client in this
-release. Their commands are tied off, read-data ready is tied high, and their
-outputs are unused. ``rtl/top/stn_top.f`` lists the package, the wrappers,
+``rtl/top/stn_top.f`` lists the package, the wrappers,
 every unit list in dependency order and ``stn_top``.
 
 Assertions

@@ -25,6 +25,16 @@ module stn_sched
     input  logic    i_load_first_fetch,
     input  logic    i_load_busy,
 
+    // COLUMN TABLE AND ENCODER
+    input  logic    [SUBBLOCK_COLS-1:0][PERM_W-1:0] i_perm,
+    output logic                                    o_enc_clk_en,
+    output logic                                    o_enc_start,
+    output desc_t                                   o_enc_desc,
+    input  logic                                    i_enc_done,
+    input  status_e                                 i_enc_status,
+    input  logic                                    i_enc_first_fetch,
+    input  logic                                    i_enc_busy,
+
     // QPP GENERATOR
     output logic                           o_qpp_setup,
     output logic [    K_W-1:0]             o_qpp_k,
@@ -74,6 +84,11 @@ module stn_sched
     input  siso_out_t [  LANES-1:0] i_siso_out,
     input  logic      [  LANES-1:0] i_siso_done,
 
+    // EARLY STATE DECISION OF THE HALF-ITERATION
+    output logic [ESD_THRESH_W-1:0] o_siso_esd_thresh,
+    output logic                    o_siso_esd_decide,
+    output logic                    o_siso_esd_read,
+
     // STOPPING UNIT
     output logic                                      o_stop_hd_valid,
     output logic                                      o_stop_hd_buf,
@@ -101,6 +116,7 @@ module stn_sched
     input  logic                                      i_stop_verdict_buf,
     input  stop_reason_e                              i_stop_verdict_stop,
     input  crc_result_e                               i_stop_verdict_crc,
+    input  logic                                      i_stop_sign_due,
     output logic                                      o_stop_out_start,
     output logic                                      o_stop_out_buf,
     output logic         [       K_W-1:0]             o_stop_out_k,
@@ -120,13 +136,17 @@ module stn_sched
     input  logic                   i_dec_ready,
     output logic [ AXI_DATA_W-1:0] o_dec_data,
     input  logic                   i_dec_done,
-    input  logic                   i_dec_err
+    input  logic                   i_dec_err,
+
+    // RAM WRAPPER ENABLES FOR THE ACCESS COUNTERS
+    input acc_events_t i_acc
 );
 
-  localparam int unsigned SOURCES = 3;
+  localparam int unsigned SOURCES = 4;
   localparam int unsigned SOURCE_OUTPUT = 0;
   localparam int unsigned SOURCE_LOAD = 1;
   localparam int unsigned SOURCE_DISPATCH = 2;
+  localparam int unsigned SOURCE_ENCODE = 3;
 
   // CYCLE COUNT
   logic [31:0] now_r;
@@ -145,6 +165,9 @@ module stn_sched
   logic disp_job_ready;
   desc_t disp_job;
   logic [SLOT_W-1:0] disp_job_slot;
+  logic checked_valid;
+  logic checked_ready;
+  logic enc_job_ready;
   logic load_halt_risk;
   logic loaded_valid;
   logic loaded_ready;
@@ -172,13 +195,39 @@ module stn_sched
       .i_desc        (i_desc),
       .i_desc_slot   (i_desc_slot),
       .i_hold        (hold),
-      .o_job_valid   (disp_job_valid),
-      .i_job_ready   (disp_job_ready),
+      .i_perm        (i_perm),
+      .o_job_valid   (checked_valid),
+      .i_job_ready   (checked_ready),
       .o_job         (disp_job),
       .o_job_slot    (disp_job_slot),
       .o_report_valid(report_valid[SOURCE_DISPATCH]),
       .i_report_ready(report_ready[SOURCE_DISPATCH]),
       .o_report      (report[SOURCE_DISPATCH])
+  );
+
+  // Encode jobs go to the encoder, so disp_job_valid offers decode jobs to the load stage only
+  assign disp_job_valid = checked_valid && (disp_job.job_type == JOB_DECODE);
+  assign checked_ready  = (disp_job.job_type == JOB_ENCODE) ? enc_job_ready : disp_job_ready;
+
+  // ENCODE
+  stn_sched_encode u_encode (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job_valid   (checked_valid && (disp_job.job_type == JOB_ENCODE)),
+      .o_job_ready   (enc_job_ready),
+      .i_job         (disp_job),
+      .i_job_slot    (disp_job_slot),
+      .i_now         (now_r),
+      .o_start       (o_enc_start),
+      .o_desc        (o_enc_desc),
+      .i_done        (i_enc_done),
+      .i_status      (i_enc_status),
+      .i_first_fetch (i_enc_first_fetch),
+      .i_busy        (i_enc_busy),
+      .o_clk_en      (o_enc_clk_en),
+      .o_report_valid(report_valid[SOURCE_ENCODE]),
+      .i_report_ready(report_ready[SOURCE_ENCODE]),
+      .o_report      (report[SOURCE_ENCODE])
   );
 
   // LOAD
@@ -261,6 +310,9 @@ module stn_sched
       .o_siso_dec          (o_siso_dec),
       .o_siso_first_job    (o_siso_first_job),
       .o_siso_first_dec    (o_siso_first_dec),
+      .o_siso_esd_thresh   (o_siso_esd_thresh),
+      .o_siso_esd_decide   (o_siso_esd_decide),
+      .o_siso_esd_read     (o_siso_esd_read),
       .o_siso_abort        (o_siso_abort),
       .o_siso_in_valid     (o_siso_in_valid),
       .i_siso_out_valid    (i_siso_out_valid),
@@ -292,6 +344,7 @@ module stn_sched
       .i_stop_verdict_buf  (i_stop_verdict_buf),
       .i_stop_verdict_stop (i_stop_verdict_stop),
       .i_stop_verdict_crc  (i_stop_verdict_crc),
+      .i_stop_sign_due     (i_stop_sign_due),
       .o_out_valid         (decoded_valid),
       .i_out_ready         (decoded_ready),
       .o_out_job           (decoded_job),
@@ -374,6 +427,27 @@ module stn_sched
   assign o_cmpl_valid = report_valid_r;
   assign o_cmpl_slot  = report_r.info.slot;
 
+  // ACCESS COUNTERS
+  // Only a job that leaves the output stage without error reports its counts
+  logic [ACC_COUNTERS-1:0][ACC_W-1:0] access;
+
+  stn_sched_stats u_stats (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_acc           (i_acc),
+      .i_load_start    (o_load_start),
+      .i_load_set      (o_llr_load_set),
+      .i_decode_take   (loaded_valid && loaded_ready),
+      .i_decode_set    (loaded_set),
+      .i_decode_h_odd  (o_stop_hi_h[0]),
+      .i_verdict_valid (i_stop_verdict_valid),
+      .i_verdict_h_odd (i_stop_verdict_h[0]),
+      .i_output_take   (decoded_valid && decoded_ready),
+      .i_report_take   (report_load && (grant != '0)),
+      .i_report_counted(grant[SOURCE_OUTPUT] && report[SOURCE_OUTPUT].status == STATUS_OK),
+      .o_access        (access)
+  );
+
   always_comb begin
     o_cmpl            = '0;
     o_cmpl.irq        = report_r.info.irq;
@@ -385,6 +459,7 @@ module stn_sched
     o_cmpl.half_iters = report_r.half_iters;
     o_cmpl.tag        = report_r.info.tag;
     o_cmpl.cycles     = cycles_r;
+    o_cmpl.access     = access;
   end
 
   // HALT RULE

@@ -66,6 +66,11 @@ module stn_sched_decode
     input  siso_out_t [  LANES-1:0] i_siso_out,
     input  logic      [  LANES-1:0] i_siso_done,
 
+    // EARLY STATE DECISION OF THE HALF-ITERATION
+    output logic [ESD_THRESH_W-1:0] o_siso_esd_thresh,
+    output logic                    o_siso_esd_decide,
+    output logic                    o_siso_esd_read,
+
     // STOPPING UNIT
     output logic                                     o_stop_hd_valid,
     output logic                                     o_stop_hd_buf,
@@ -93,6 +98,7 @@ module stn_sched_decode
     input  logic                                     i_stop_verdict_buf,
     input  stop_reason_e                             i_stop_verdict_stop,
     input  crc_result_e                              i_stop_verdict_crc,
+    input  logic                                     i_stop_sign_due,
 
     // DECODED JOB TOWARD THE OUTPUT STAGE
     output logic      o_out_valid,
@@ -192,7 +198,8 @@ module stn_sched_decode
   assign out_fire = live_r && i_siso_out_valid[0];
   assign barrier = (state_r == DEC_RUN) && (rd_left_r == '0) && (out_left_r == '0) &&
       siso_done_r && !wr_valid_r && i_llr_wr_idle && (inflight_r == '0);
-  assign another = (h_r != limit_h_r);
+  // A half-iteration that the sign rule will end gets no successor, which would only be dropped
+  assign another = (h_r != limit_h_r) && !i_stop_sign_due;
 
   assign buf_any = |i_stop_buf_free;
   assign buf_pick = !i_stop_buf_free[0];
@@ -432,6 +439,16 @@ module stn_sched_decode
   assign o_siso_dec = dec;
   assign o_siso_first_job = (h_r == HALF_W'(1));
   assign o_siso_first_dec = (h_r <= HALF_W'(2));
+
+  // Decisions from h = 2S - 1 on, decided-state reads from h = 2S + 1 on
+  logic [HALF_W:0] esd_h;
+  logic [HALF_W:0] esd_twice_start;
+
+  assign esd_h = (HALF_W + 1)'(h_r);
+  assign esd_twice_start = (HALF_W + 1)'({job_r.esd_start, 1'b0});
+  assign o_siso_esd_thresh = job_r.esd_threshold;
+  assign o_siso_esd_decide = job_r.esd_en && (esd_h + 1'b1 >= esd_twice_start);
+  assign o_siso_esd_read = job_r.esd_en && (esd_h >= esd_twice_start + 1'b1);
   assign o_siso_abort = abort;
   assign o_siso_in_valid = live_r && i_llr_rd_valid;
 

@@ -13,6 +13,9 @@ module stn_sched_dispatch
     input  logic  [SLOT_W-1:0] i_desc_slot,
     input  logic               i_hold,        // take no descriptor in this cycle
 
+    // COLUMN TABLE
+    input logic [SUBBLOCK_COLS-1:0][PERM_W-1:0] i_perm,
+
     // CHECKED JOB TOWARD THE LOAD STAGE
     output logic               o_job_valid,
     input  logic               i_job_ready,
@@ -74,10 +77,37 @@ module stn_sched_dispatch
     end
   end
 
+  // COLUMN TABLE
+  logic [SUBBLOCK_COLS-1:0] perm_seen;
+  logic perm_ok_r;
+
+  always_comb begin
+    perm_seen = '0;
+    for (int unsigned col = 0; col < SUBBLOCK_COLS; col++) begin
+      perm_seen[i_perm[col]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == DISP_GEOMETRY) begin
+      perm_ok_r <= &perm_seen;
+    end
+  end
+
+  // ENCODE JOB CHECKS
+  logic enc_param_ok;
+
+  always_comb begin
+    enc_param_ok = k_is_valid(desc_r.k) && desc_r.f < desc_r.k && perm_ok_r;
+    enc_param_ok &= desc_r.f1 != '0 && K_W'(desc_r.f1) < desc_r.k && K_W'(desc_r.f2) < desc_r.k;
+    enc_param_ok &= desc_r.ncb >= kpi_r && desc_r.ncb <= kw_r && desc_r.e != '0;
+    enc_param_ok &= desc_r.llr_addr[ADDR_LSB_W-1:0] == '0 && desc_r.out_addr[ADDR_LSB_W-1:0] == '0;
+  end
+
   // RANGE CHECKS
   always_comb begin
     param_ok = 1'b1;
-    if (desc_r.job_type == JOB_ENCODE || desc_r.harq || desc_r.esd_en) begin
+    if (desc_r.job_type == JOB_DECODE && desc_r.esd_en && desc_r.esd_start == '0) begin
       param_ok = 1'b0;
     end
     if (!k_is_valid(desc_r.k) || desc_r.f >= desc_r.k) begin
@@ -98,7 +128,8 @@ module stn_sched_dispatch
     if (desc_r.ncb < kpi_r || desc_r.ncb > kw_r) begin
       param_ok = 1'b0;
     end
-    if (desc_r.e == '0 || SUM_W'(desc_r.e) + nulls_r > SUM_W'(desc_r.ncb)) begin
+    // Only a job that writes its soft buffer can repeat the walk, because it reads back SB_OUT
+    if (desc_r.e == '0 || (!desc_r.sb_write && SUM_W'(desc_r.e) + nulls_r > SUM_W'(desc_r.ncb))) begin
       param_ok = 1'b0;
     end
     if (desc_r.llr_addr[ADDR_LSB_W-1:0] != '0 || desc_r.out_addr[ADDR_LSB_W-1:0] != '0) begin
@@ -106,6 +137,17 @@ module stn_sched_dispatch
     end
     if (desc_r.sb_write && desc_r.sb_out_addr[ADDR_LSB_W-1:0] != '0) begin
       param_ok = 1'b0;
+    end
+    if (desc_r.harq && desc_r.sb_in_addr[ADDR_LSB_W-1:0] != '0) begin
+      param_ok = 1'b0;
+    end
+    if (!perm_ok_r) begin
+      param_ok = 1'b0;
+    end
+
+    // An encode job is checked on its own fields only
+    if (desc_r.job_type == JOB_ENCODE) begin
+      param_ok = enc_param_ok;
     end
   end
 
@@ -190,7 +232,7 @@ module stn_sched_dispatch
   assign o_job = desc_r;
   assign o_job_slot = slot_r;
   assign o_report_valid = (state_r == DISP_FAIL);
-  assign o_report = error_report(info, status_r, desc_r.sb_write);
+  assign o_report = error_report(info, status_r, desc_r.sb_write && desc_r.job_type == JOB_DECODE);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -71,6 +71,26 @@ module stn_sched_load
   logic take;
   logic go;
 
+  // A HARQ job also reads its stored soft buffer. A job whose E passes Ncb repeats the walk
+  // and reads back about as many bytes again, which the learned margin refines.
+  function automatic logic [LEFT_W-1:0] harq_estimate(input logic [K_W-1:0] k,
+                                                      input logic [CB_W-1:0] e,
+                                                      input logic [CB_W-1:0] ncb, input logic harq);
+    logic [LEFT_W-1:0] bytes;
+    logic [LEFT_W-1:0] reads;
+    logic [LEFT_W-1:0] single;
+    bytes = LEFT_W'(e);
+    if (harq) begin
+      bytes = bytes + LEFT_W'(ncb);
+    end
+    if (e > ncb) begin
+      bytes = bytes + LEFT_W'(e);
+    end
+    reads  = (bytes >> 3) + LEFT_W'(LOAD_OVERHEAD);
+    single = load_estimate(k, e, ncb);
+    return (reads > single) ? reads : single;
+  endfunction
+
   assign take = i_job_valid && o_job_ready;
 
   // Start when the current decode is no longer than this load from its limit, or at once when
@@ -173,7 +193,7 @@ module stn_sched_load
     if (take) begin
       desc_r <= i_job;
       slot_r <= i_job_slot;
-      base_r <= load_estimate(i_job.k, i_job.e, i_job.ncb);
+      base_r <= harq_estimate(i_job.k, i_job.e, i_job.ncb, i_job.harq);
     end
     if (i_first_fetch) begin
       stamp_r <= i_now;
@@ -221,6 +241,9 @@ module stn_sched_load
     o_loaded_job.crc_poly   = desc_r.crc_poly;
     o_loaded_job.sign_count = desc_r.sign_count;
     o_loaded_job.iter_limit = desc_r.iter_limit;
+    o_loaded_job.esd_en     = desc_r.esd_en;
+    o_loaded_job.esd_start  = desc_r.esd_start;
+    o_loaded_job.esd_threshold = desc_r.esd_threshold;
     o_loaded_job.out_addr   = desc_r.out_addr;
   end
 

@@ -33,6 +33,9 @@ package stn_sched_pkg;
     logic [CRC_MAX-1:0]   crc_poly;
     logic [SIGN_W-1:0]    sign_count;
     logic [ITER_W-1:0]    iter_limit;
+    logic                 esd_en;
+    logic [ITER_W-1:0]    esd_start;
+    logic [ESD_THRESH_W-1:0] esd_threshold;
     logic [31:0]          out_addr;
   } dec_job_t;
 
@@ -59,6 +62,23 @@ package stn_sched_pkg;
     logic              sb_invalid;
     logic              halt;
   } report_t;
+
+  // RAM wrapper enables of one cycle, one bit per wrapper, for the access counters
+  typedef struct packed {
+    logic [2*LANES-1:0] llr_rd;  // word 1 of banks 0..3, then word 2, either set
+    logic [2*LANES-1:0] llr_wr;
+    logic [2*LANES-1:0] extr_rd;  // even and odd half of each extrinsic bank
+    logic [2*LANES-1:0] extr_wr;
+    logic [LANES-1:0]   metric_rd;  // one forward-metric array per engine
+    logic [LANES-1:0]   metric_wr;
+    logic [LANES-1:0]   decided_rd;
+    logic [LANES-1:0]   decided_wr;
+    logic [LANES-1:0]   boundary_rd;
+    logic [LANES-1:0]   boundary_wr;
+    logic [LANES-1:0]   hard_wr;  // bank of the hard-decision buffer being written
+    logic               sweep_rd;  // CRC sweep
+    logic               out_rd;  // decoded-bit read-out
+  } acc_events_t;
 
   // Positions of the sub-block interleaver, 32 ceil((K + 4) / 32)
   function automatic logic [K_W:0] kpi_of(input logic [K_W-1:0] k);

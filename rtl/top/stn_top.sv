@@ -4,6 +4,7 @@ module stn_top
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,  // every clock gate open for scan
 
     // AXI4-LITE SUBORDINATE
     input  logic                   i_axil_awvalid,
@@ -73,7 +74,7 @@ module stn_top
   stn_clkgate u_ratedm_gate (
       .i_clk    (i_clk),
       .i_en     (ratedm_clk_en),
-      .i_test_en(1'b0),
+      .i_test_en(i_test_mode),
       .o_clk    (ratedm_clk)
   );
 
@@ -81,10 +82,20 @@ module stn_top
     stn_clkgate u_gate (
         .i_clk    (i_clk),
         .i_en     (siso_clk_en[t]),
-        .i_test_en(1'b0),
+        .i_test_en(i_test_mode),
         .o_clk    (siso_clk[t])
     );
   end
+
+  logic enc_clk_en;
+  logic enc_clk;
+
+  stn_clkgate u_enc_gate (
+      .i_clk    (i_clk),
+      .i_en     (enc_clk_en),
+      .i_test_en(i_test_mode),
+      .o_clk    (enc_clk)
+  );
 
   // RING AND REPORTS
   logic desc_valid;
@@ -132,15 +143,14 @@ module stn_top
   );
 
   // DMA STREAMS
-  // The soft-buffer read and the encoder streams have no client in this release, so their
-  // commands are tied off and whatever they return is left unused.
+  // Streams that never abort have their abort tied low
   logic [RD_STREAMS-1:0] rd_cmd_valid;
   logic [RD_STREAMS-1:0] rd_cmd_ready;
   logic [RD_STREAMS-1:0][AXI_ADDR_W-1:0] rd_cmd_addr;
   logic [RD_STREAMS-1:0][DMA_BYTES_W-1:0] rd_cmd_bytes;
   logic [RD_STREAMS-1:0] rd_ready;
   logic [RD_STREAMS-1:0] rd_abort;
-  // The soft-buffer and encoder read streams have no client in this release
+  // Some clients leave part of what their stream returns unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RD_STREAMS-1:0] rd_valid;
   logic [RD_STREAMS-1:0][AXI_DATA_W-1:0] rd_data;
@@ -166,22 +176,8 @@ module stn_top
   localparam int unsigned WR_DEC = 1;
   localparam int unsigned WR_ENC = 2;
 
-  assign rd_cmd_valid[RD_SB] = 1'b0;
-  assign rd_cmd_addr[RD_SB] = '0;
-  assign rd_cmd_bytes[RD_SB] = '0;
-  assign rd_ready[RD_SB] = 1'b1;
-  assign rd_abort[RD_SB] = 1'b0;
-  assign rd_cmd_valid[RD_ENC] = 1'b0;
-  assign rd_cmd_addr[RD_ENC] = '0;
-  assign rd_cmd_bytes[RD_ENC] = '0;
-  assign rd_ready[RD_ENC] = 1'b1;
   assign rd_abort[RD_ENC] = 1'b0;
   assign wr_abort[WR_DEC] = 1'b0;
-  assign wr_cmd_valid[WR_ENC] = 1'b0;
-  assign wr_cmd_addr[WR_ENC] = '0;
-  assign wr_cmd_bytes[WR_ENC] = '0;
-  assign wr_valid[WR_ENC] = 1'b0;
-  assign wr_data[WR_ENC] = '0;
   assign wr_abort[WR_ENC] = 1'b0;
 
   stn_dma u_dma (
@@ -243,6 +239,45 @@ module stn_top
       .i_axi_rlast   (i_axi_rlast)
   );
 
+  // ENCODER
+  logic enc_start;
+  desc_t enc_desc;
+  logic enc_busy;
+  logic enc_done;
+  status_e enc_status;
+  logic enc_first_fetch;
+
+  stn_enc u_enc (
+      .i_clk         (enc_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (enc_start),
+      .i_desc        (enc_desc),
+      .i_perm        (perm),
+      .o_busy        (enc_busy),
+      .o_done        (enc_done),
+      .o_status      (enc_status),
+      .o_first_fetch (enc_first_fetch),
+      .o_rd_cmd_valid(rd_cmd_valid[RD_ENC]),
+      .i_rd_cmd_ready(rd_cmd_ready[RD_ENC]),
+      .o_rd_cmd_addr (rd_cmd_addr[RD_ENC]),
+      .o_rd_cmd_bytes(rd_cmd_bytes[RD_ENC]),
+      .i_rd_valid    (rd_valid[RD_ENC]),
+      .o_rd_ready    (rd_ready[RD_ENC]),
+      .i_rd_data     (rd_data[RD_ENC]),
+      .i_rd_last     (rd_last[RD_ENC]),
+      .i_rd_done     (rd_done[RD_ENC]),
+      .i_rd_err      (rd_err[RD_ENC]),
+      .o_wr_cmd_valid(wr_cmd_valid[WR_ENC]),
+      .i_wr_cmd_ready(wr_cmd_ready[WR_ENC]),
+      .o_wr_cmd_addr (wr_cmd_addr[WR_ENC]),
+      .o_wr_cmd_bytes(wr_cmd_bytes[WR_ENC]),
+      .o_wr_valid    (wr_valid[WR_ENC]),
+      .i_wr_ready    (wr_ready[WR_ENC]),
+      .o_wr_data     (wr_data[WR_ENC]),
+      .i_wr_done     (wr_done[WR_ENC]),
+      .i_wr_err      (wr_err[WR_ENC])
+  );
+
   // RATE RECOVERY
   logic load_start;
   desc_t load_desc;
@@ -287,6 +322,16 @@ module stn_top
       .i_llr_done       (rd_done[RD_LLR]),
       .i_llr_err        (rd_err[RD_LLR]),
       .o_llr_abort      (rd_abort[RD_LLR]),
+      .o_sb_rd_cmd_valid(rd_cmd_valid[RD_SB]),
+      .i_sb_rd_cmd_ready(rd_cmd_ready[RD_SB]),
+      .o_sb_rd_cmd_addr (rd_cmd_addr[RD_SB]),
+      .o_sb_rd_cmd_bytes(rd_cmd_bytes[RD_SB]),
+      .i_sb_rd_valid    (rd_valid[RD_SB]),
+      .o_sb_rd_ready    (rd_ready[RD_SB]),
+      .i_sb_rd_data     (rd_data[RD_SB]),
+      .i_sb_rd_done     (rd_done[RD_SB]),
+      .i_sb_rd_err      (rd_err[RD_SB]),
+      .o_sb_rd_abort    (rd_abort[RD_SB]),
       .o_sb_cmd_valid   (wr_cmd_valid[WR_SB]),
       .i_sb_cmd_ready   (wr_cmd_ready[WR_SB]),
       .o_sb_cmd_addr    (wr_cmd_addr[WR_SB]),
@@ -317,6 +362,10 @@ module stn_top
   logic [ROW_W-1:0] llr_rd_row;
   logic [ROW_W-1:0] llr_rd_row_nat;
   logic [LANES-1:0][BANK_W-1:0] llr_rd_bank;
+  // RAM WRAPPER STROBES FOR THE ACCESS COUNTERS
+  stn_sched_pkg::acc_events_t acc;
+
+  logic llr_rd_extrinsic;
   logic llr_rd_data_valid;
   siso_in_t [LANES-1:0] llr_rd_data;
   logic llr_wr_valid;
@@ -347,6 +396,7 @@ module stn_top
       .i_rd_row       (llr_rd_row),
       .i_rd_row_nat   (llr_rd_row_nat),
       .i_rd_bank      (llr_rd_bank),
+      .i_rd_extrinsic (llr_rd_extrinsic),
       .o_rd_valid     (llr_rd_data_valid),
       .o_rd_data      (llr_rd_data),
       .i_wr_valid     (llr_wr_valid),
@@ -355,7 +405,11 @@ module stn_top
       .i_wr_data      (llr_wr_data),
       .o_wr_idle      (llr_wr_idle),
       .o_hold_overflow(llr_hold_overflow),
-      .o_tail         (tail)
+      .o_tail         (tail),
+      .o_acc_llr_rd   (acc.llr_rd),
+      .o_acc_llr_wr   (acc.llr_wr),
+      .o_acc_extr_rd  (acc.extr_rd),
+      .o_acc_extr_wr  (acc.extr_wr)
   );
 
   // QPP GENERATOR
@@ -400,6 +454,13 @@ module stn_top
   );
 
   // SISO ENGINES
+  logic [LANES-1:0] siso_acc_metric_rd;
+  logic [LANES-1:0] siso_acc_metric_wr;
+  logic [LANES-1:0] siso_acc_decided_rd;
+  logic [LANES-1:0] siso_acc_decided_wr;
+  logic [LANES-1:0] siso_acc_boundary_rd;
+  logic [LANES-1:0] siso_acc_boundary_wr;
+
   // Segment metrics pass from engine t to t + 1 (alpha) and t - 1 (beta). The outer ends have
   // no partner.
   dec_mode_e siso_mode;
@@ -409,6 +470,9 @@ module stn_top
   logic siso_dec;
   logic siso_first_job;
   logic siso_first_dec;
+  logic [ESD_THRESH_W-1:0] siso_esd_thresh;
+  logic siso_esd_decide;
+  logic siso_esd_read;
   logic siso_abort;
   logic siso_in_valid;
   logic [LANES-1:0] siso_out_valid;
@@ -442,6 +506,9 @@ module stn_top
         .i_dec            (siso_dec),
         .i_first_job      (siso_first_job),
         .i_first_dec      (siso_first_dec),
+        .i_esd_thresh     (siso_esd_thresh),
+        .i_esd_decide     (siso_esd_decide),
+        .i_esd_read       (siso_esd_read),
         .i_abort          (siso_abort),
         .i_in_valid       (siso_in_valid),
         .i_in             (llr_rd_data[t]),
@@ -455,8 +522,29 @@ module stn_top
         .i_seg_alpha_valid(seg_alpha_valid[t]),
         .i_seg_alpha      (seg_alpha[t]),
         .i_seg_beta_valid (seg_beta_valid[t+1]),
-        .i_seg_beta       (seg_beta[t+1])
+        .i_seg_beta       (seg_beta[t+1]),
+        .o_acc_metric_rd  (siso_acc_metric_rd[t]),
+        .o_acc_metric_wr  (siso_acc_metric_wr[t]),
+        .o_acc_decided_rd (siso_acc_decided_rd[t]),
+        .o_acc_decided_wr (siso_acc_decided_wr[t]),
+        .o_acc_boundary_rd(siso_acc_boundary_rd[t]),
+        .o_acc_boundary_wr(siso_acc_boundary_wr[t])
     );
+  end
+
+  assign llr_rd_extrinsic = !siso_first_job;
+
+  // An engine's RAMs see a clock edge only while its gate is open
+  for (genvar t = 0; t < LANES; t++) begin : g_siso_acc
+    logic engine_clocked;
+
+    assign engine_clocked = siso_clk_en[t] || i_test_mode;
+    assign acc.metric_rd[t] = engine_clocked && siso_acc_metric_rd[t];
+    assign acc.metric_wr[t] = engine_clocked && siso_acc_metric_wr[t];
+    assign acc.decided_rd[t] = engine_clocked && siso_acc_decided_rd[t];
+    assign acc.decided_wr[t] = engine_clocked && siso_acc_decided_wr[t];
+    assign acc.boundary_rd[t] = engine_clocked && siso_acc_boundary_rd[t];
+    assign acc.boundary_wr[t] = engine_clocked && siso_acc_boundary_wr[t];
   end
 
   // STOPPING UNIT
@@ -495,6 +583,7 @@ module stn_top
   logic [AXI_DATA_W-1:0] stop_out_data;
   logic stop_out_last;
   logic stop_out_done;
+  logic stop_sign_due;
 
   stn_stop u_stop (
       .i_clk          (i_clk),
@@ -525,6 +614,7 @@ module stn_top
       .o_verdict_buf  (stop_verdict_buf),
       .o_verdict_stop (stop_verdict_stop),
       .o_verdict_crc  (stop_verdict_crc),
+      .o_sign_due     (stop_sign_due),
       .i_out_start    (stop_out_start),
       .i_out_buf      (stop_out_buf),
       .i_out_k        (stop_out_k),
@@ -533,7 +623,10 @@ module stn_top
       .i_out_ready    (stop_out_ready),
       .o_out_data     (stop_out_data),
       .o_out_last     (stop_out_last),
-      .o_out_done     (stop_out_done)
+      .o_out_done     (stop_out_done),
+      .o_acc_hard_wr  (acc.hard_wr),
+      .o_acc_sweep_rd (acc.sweep_rd),
+      .o_acc_out_rd   (acc.out_rd)
   );
 
   // SCHEDULER
@@ -555,6 +648,14 @@ module stn_top
       .i_load_status       (load_status),
       .i_load_first_fetch  (load_first_fetch),
       .i_load_busy         (load_busy),
+      .i_perm              (perm),
+      .o_enc_clk_en        (enc_clk_en),
+      .o_enc_start         (enc_start),
+      .o_enc_desc          (enc_desc),
+      .i_enc_done          (enc_done),
+      .i_enc_status        (enc_status),
+      .i_enc_first_fetch   (enc_first_fetch),
+      .i_enc_busy          (enc_busy),
       .o_qpp_setup         (qpp_setup),
       .o_qpp_k             (qpp_k),
       .o_qpp_f1            (qpp_f1),
@@ -593,6 +694,9 @@ module stn_top
       .o_siso_dec          (siso_dec),
       .o_siso_first_job    (siso_first_job),
       .o_siso_first_dec    (siso_first_dec),
+      .o_siso_esd_thresh   (siso_esd_thresh),
+      .o_siso_esd_decide   (siso_esd_decide),
+      .o_siso_esd_read     (siso_esd_read),
       .o_siso_abort        (siso_abort),
       .o_siso_in_valid     (siso_in_valid),
       .i_siso_out_valid    (siso_out_valid),
@@ -624,6 +728,7 @@ module stn_top
       .i_stop_verdict_buf  (stop_verdict_buf),
       .i_stop_verdict_stop (stop_verdict_stop),
       .i_stop_verdict_crc  (stop_verdict_crc),
+      .i_stop_sign_due     (stop_sign_due),
       .o_stop_out_start    (stop_out_start),
       .o_stop_out_buf      (stop_out_buf),
       .o_stop_out_k        (stop_out_k),
@@ -641,7 +746,8 @@ module stn_top
       .i_dec_ready         (wr_ready[WR_DEC]),
       .o_dec_data          (wr_data[WR_DEC]),
       .i_dec_done          (wr_done[WR_DEC]),
-      .i_dec_err           (wr_err[WR_DEC])
+      .i_dec_err           (wr_err[WR_DEC]),
+      .i_acc               (acc)
   );
 
 endmodule

@@ -81,6 +81,7 @@ module tb_stn_sched;
   stn_top dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      .i_test_mode   (1'b0),
       .i_axil_awvalid(axil_awvalid),
       .o_axil_awready(axil_awready),
       .i_axil_awaddr (axil_awaddr),
