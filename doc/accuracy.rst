@@ -323,7 +323,7 @@ per decoded bit, 96 jobs                  ESD off    ESD on     target result
 ========================================= ========== ========== ====== ======
 forward-metric reads and writes           22.958     22.296
 saving of forward-metric accesses                    2.9%       15%    missed
-decided-state word reads and writes       0          1.519
+decided-state word reads and writes       0          0.173
 mean full iterations                      5.74       5.74       3      missed
 jobs with a CRC failure                   0          0
 ========================================= ========== ========== ====== ======
@@ -331,8 +331,9 @@ jobs with a CRC failure                   0          0
 Every job passed the scoreboard against the model in both runs. Without early
 state decision, every job read and wrote its forward-metric arrays exactly K
 times per half-iteration. The block's counters agree with the model study
-(2.6% and 1.56 decided-state accesses per bit on other frames), so the miss is
-one of the decision rule and not of the RTL.
+(2.6% and 0.16 decided-state accesses per bit on other frames), so the miss
+is one of the decision rule and not of the RTL. The decided-state accesses
+(0.17 per bit) stay well below the state-metric accesses saved (0.66 per bit).
 
 Iterations at the 1% point
 --------------------------
