@@ -21,11 +21,14 @@ file                         contents
 ``stn_tb_axi_checker.sv``    concurrent assertions on both ports
 ``stn_tb_axi_mem.svh``       AXI4 memory model
 ``stn_tb_axil_host.svh``     AXI4-Lite host driver
-``stn_tb_job.svh``           job record and job generator
+``stn_tb_job.svh``           job class with its constraints, job generator
+``stn_tb_expect.svh``        expected results, access counters, encoder output
 ``stn_tb_windows.svh``       buffers each stream may touch
 ``stn_tb_scoreboard.svh``    completion and memory checks
 ``stn_tb_env.svh``           ring fill, completion consumer, halt and reset
-``stn_tb_tests.svh``         the tests below
+``stn_tb_tests.svh``         the decode, error, reset and ring tests below
+``stn_tb_feature_tests.svh`` early state decision, HARQ, repetition, encode
+                             and energy tests
 ============================ ==================================================
 
 The memory model is a sparse memory of 64-bit words. Each cycle it draws
@@ -38,13 +41,22 @@ answers SLVERR or DECERR. Reset empties every queue, so transactions open at
 reset are abandoned, as the interface requires.
 
 Each job registers the buffers its streams may touch: the LLR words for ID 0,
-the decoded bytes for ID 3 and the soft buffer for ID 2. A read burst outside
+SB_IN for ID 1 in a HARQ job and SB_OUT for ID 1 when the load makes more than
+one walk, the soft buffer for ID 2, the decoded bytes for ID 3, and for an
+encode job the input words for ID 4 and the output bytes for ID 5. A read burst outside
 the buffers of the queued jobs fails, and so does every strobed byte written
 outside them. The strobes of every written beat must be exactly the lanes of
 its word that fall in one run of the buffer. The decoded bytes are one run, and
 the soft buffer is two, from k0 to Ncb and from 0 to k0, so a beat is partial
 only at the ends of a buffer and at k0. A job that fails at dispatch registers
 nothing, so any access it makes fails.
+
+Jobs of one HARQ chain can share a soft buffer, so their ID 2 windows overlap.
+Loads run one at a time in ring order, so a soft-buffer write belongs to the
+earliest job that has not yet made its ``WK * Ncb`` byte writes. Each window
+keeps the last value written to every byte, and the soft buffer of a job is
+checked against that image, because memory may already hold the next job's
+values when the completion is read.
 
 A job queued behind a job that will halt dispatch is held. Whether it was
 dispatched before the halt is known only from ``DISPATCH_IDX``, so the first
@@ -75,15 +87,31 @@ The one ``RESUME`` serves every halting job before ``DISPATCH_IDX``. Right
 after it, ``HALT`` must read clear or name a halting job further on, because a
 job behind may halt again at once.
 
-The job generator draws K from the LTE table with its QPP pair (mostly small
-blocks), F, rv, Ncb from KPI to KW, E from K/3 to ``Ncb - 3 ND - 2F``, the
-Eb/N0, the mode, the scale, the CRC (CRC24A, CRC24B, CRC16, CRC8 or none), the
-stop rules, the iteration limit, SB_WRITE, IRQ and the tag. It makes the
+The job is a class with rand fields and constraint blocks, and the generator
+calls ``randomize()`` once per job. The constraints tie K to the LTE table
+through its index, R to K, F to K and the CRC length, Ncb to KPI and KW, and E
+to at least K/3 and at most ``Ncb - 3 ND - 2F``, or above it with SB_WRITE for
+repetition. The other fields are rv, the Eb/N0, the mode, the scale, the CRC
+(CRC24A, CRC24B, CRC16, CRC8 or none), the stop rules, the iteration limit,
+SB_WRITE, IRQ and the early-state-decision threshold and start. The solver
+spreads values poorly across implication branches, so the generator draws the
+shape of each job (size class skewed to small K with K = 40 and 6,144 among
+them, filler or none, Ncb at KW or below, E at its bound or below, repetition,
+early state decision) from its own seed and passes it in as state variables.
+The QPP pair is the table's pair for K or, in the random tests, a random valid
+pair (f1 odd, f2 even, every odd prime factor of K dividing f2 and not f1).
+Arrays are never randomized. It makes the
 information bits with their CRC, encodes, rate matches and sends them through
 the noisy channel with ``stn_channel``, or through a noiseless channel whose
 bytes are all at 31 or beyond (-128 among them). It takes the expected result
-from ``stn_job_model::run``, or from ``stn_job_model::axi_error`` when an error
-is armed on the job. A further transmission of a block keeps its information
+from the model's rate recovery (``stn_rm_model::recover``, with the saturated
+SB_IN bytes of a HARQ job) and turbo loop (``stn_turbo_model::decode`` with a
+trace), or from ``stn_job_model::axi_error`` when an error is armed on the
+job. A HARQ chain is several transmissions of one block with their own rv, E
+and noise, into one soft buffer (SB_IN equal to SB_OUT) or alternating between
+two, and each job's old soft buffer is the previous job's expected output.
+An encode job's bytes come from the model's encoder and rate matcher
+(``stn_channel::encode`` and ``rate_match``), repeated every N bits. A further transmission of a block keeps its information
 bits and descriptor and draws its own seed, so it can be sent again with
 another rv, E or noise.
 
@@ -92,11 +120,20 @@ The scoreboard checks, for every completion in ring order:
 * STATUS, STOP, CRC, SB_INVALID, HALT and HALF_ITERS against the model, and the
   reserved bits of RESULT at zero,
 * TAG, CYCLES (zero after a dispatch error, above zero otherwise) and the
-  access counters and reserved words at zero,
+  reserved words at zero,
+* access counters 0 to 9 exactly, computed from the access-counter rules of
+  the interface note with the decided stages and decided-state words of each
+  half-iteration taken from the model's trace, and ``DROPPED`` at most one
+  whole half-iteration H + 1 and zero unless the stop is by CRC. Every counter
+  is zero for an encode job and for a job that ends with an error,
 * the decoded bytes of a successful job, the decoded buffer of a failed job
   left untouched (except after a decoded-bit write error), and the eight bytes
   after the decoded buffer untouched,
-* the soft buffer of a successful job with SB_WRITE, and the bytes after it,
+* the soft buffer of a successful job with SB_WRITE, written exactly
+  ``WK * Ncb`` times, the bytes after it, and a separate SB_IN left untouched,
+* the E rate-matched bits of an encode job and the bytes after them, its
+  output untouched after an input read error, and every output byte old or
+  new after an output write error,
 * every byte of the decoded buffer and of the soft buffer of a successful job
   strobed at least once, so a byte that already held its value is not missed,
 * on a noiseless channel, the decoded bytes and the model's decoded bytes
@@ -225,7 +262,85 @@ test                         finding checks
                                      back to back with a fixed-latency memory:
                                      CYCLES of each job at most 26,000 and the
                                      steady-state cycles per job
+``esd_random``               ---     random jobs, half with early state decision
+                                     at random thresholds and start iterations,
+                                     random QPP pairs, counters included
+``esd_crc_fail``             ---     decisions in half-iteration 1 (S = 1,
+                                     noiseless) on a block whose CRC16 fails, so
+                                     the job runs to its limit with CRC fail
+``esd_high_snr``             DR3     noiseless blocks at K = 40 to 6,144, T = 40:
+                                     the model must show decisions on both sides
+                                     of a window edge and next to every segment
+                                     boundary, none at local stages 0 and 1
+``esd_k40``                  DR4     K = 40 with decisions at the ten-stage
+                                     segment ends, noiseless and noisy, several
+                                     start iterations
+``esd_conflict``             DR4,    systematic and parity 1 of one block,
+                             DR11    parity 2 of a block with a burst of eight
+                                     bits flipped, T at most 30: jobs are kept
+                                     only where the model's two decoders decide
+                                     some bit differently
+``esd_back_to_back``         DR2     pairs of one block, the first deciding more
+                                     than K/2 stages over eight iterations, the
+                                     second with new noise reading what the
+                                     first left
+``esd_after_reset``          DR2     an ESD job from iteration 1 on the memory of
+                                     power-up (randomized), then a reset in the
+                                     middle of an ESD decode and an ESD job in
+                                     the first cycle after it
+``harq_saturate``            ---     chains of four or five transmissions in rv
+                                     orders such as 0, 2, 3, 1, noiseless, E up
+                                     to 1.8 N, shared and separate buffers: more
+                                     than a quarter of the soft buffer at the
+                                     6-bit limit
+``harq_repeat``              ---     E of two to seven times N at K = 40 and
+                                     6,144, with and without filler and HARQ
+``harq_err_sbwr``            DR5     soft-buffer write error in a combining job,
+                                     the next transmission queued behind on the
+                                     same buffer: halt, no access before RESUME,
+                                     then it combines with what memory holds
+``harq_err_sbrd``            DR5     the same with a soft-buffer read error, and a
+                                     read error while a first transmission reads
+                                     back its soft buffer for its second walk
+``harq_reset``               ---     reset with 16 jobs queued while a combining
+                                     job reads its soft buffer, first-cycle
+                                     access, reset state, a fresh job set
+``random_harq``              ---     random jobs with HARQ chains interleaved,
+                                     shared and separate buffers, repetition,
+                                     HARQ with SB_WRITE clear on random SB_IN
+                                     bytes, early state decision, random QPP
+                                     pairs
+``latency_harq``             ---     back-to-back retransmissions at K = 6,144,
+                                     E = 18,444, six iterations, no stopping:
+                                     CYCLES at most 26,000
+``enc_random``               ---     encode jobs mixed with decode jobs, every
+                                     rv, filler, Ncb below KW, E from 1 to four
+                                     times N, every ignored field at random
+``enc_k40``                  ---     K = 40 encode jobs with filler, every rv, E
+                                     up to eight times N and E = 32,767
+``enc_err``                  ---     input read and output write errors in the
+                                     middle of encode jobs with decode jobs on
+                                     both sides
+``enc_reset``                ---     reset during a K = 6,144 encode job with 16
+                                     jobs queued, then a fresh mixed job set
+``enc_loop``                 ---     the bits an encode job wrote, as +-31 LLRs,
+                                     decoded back to the information bits
+``latency_enc``              ---     K = 6,144 encode jobs at E = 18,444:
+                                     CYCLES at most 26,000
+``energy``                   DR9     K = 6,144 jobs for ``make energy``, below
 ============================ ======= ==============================================
+
+Where a test relies on a property of the model's decode (decisions in the
+first half-iteration, a conflict, saturation, two walks), it checks the
+property on the job and fails as a test precondition when it does not hold,
+so the test cannot pass without reaching its case.
+
+The ``energy`` test takes ``+ES_N0``, ``+ESD``, ``+ESD_THRESH`` and
+``+ESD_START``. Its jobs are K = 6,144, (f1, f2) = (263, 480), rv 0, Ncb = KW,
+E = 18,444, CRC24A with CRC stopping, limit 8, log-MAP and sign count 0, with
+payload and noise from the seed alone, so one seed gives the same jobs with
+early state decision on and off. Each job prints one ``ENERGY`` line with its
+half-iterations, stop reason, status, CRC result and the eleven counters.
 
 The block dispatches a job only when the job ahead can no longer halt, so in
 ``halt_several`` the second halting job of a group is dispatched after the
@@ -234,10 +349,9 @@ writes. The interface allows several jobs to halt before one ``RESUME``, and
 the driver and scoreboard accept both orders, but that path of theirs is not
 reached by this block.
 
-The other findings are covered outside this testbench: DR2 (the decided-state
-part) and DR4 by tests of early state decision once it is built, DR3 and DR4 by
-the formal proofs, DR7 by the assertions of the RAM wrappers, DR8 and DR9 by
-the counter and energy runs.
+The other findings are covered outside this testbench: DR3 and DR4 by the
+formal proofs as well, DR7 by the assertions of the RAM wrappers, DR8 by the
+counter check of every job and DR9 by ``make energy``.
 
 Cover points
 ------------
@@ -276,14 +390,65 @@ cover point                         hit by
 ``axi_b_choice``                    every test with soft-buffer writes
 ``axi_w_partial``                   every test with K - F not a multiple of 64
 ``axi_aw_len16``                    ``random``
+``esd_on``, ``esd_decided``         ``esd_random``, ``esd_*``
+``esd_decided_first_half``          ``esd_crc_fail``
+``esd_conflict``                    ``esd_conflict``
+``esd_pair``                        ``esd_back_to_back``
+``reset_during_esd_decode``         ``esd_after_reset``
+``qpp_random_pair``                 ``esd_random``, ``random_harq``
+``harq_chain_*``                     ``harq_saturate``, ``random_harq``
+``harq_saturate``                   ``harq_saturate``
+``repeat_walks``                    ``harq_repeat``, ``random_harq``
+``reset_during_harq_load``          ``harq_reset``
+``repeat_read_error``               ``harq_err_sbrd``
+``encode``, ``encode_repeat``       ``enc_random``, ``enc_k40``
+``encode_filler``, ``encode_rv_*``  ``enc_random``, ``enc_k40``
+``encode_loop``                     ``enc_loop``
+``reset_during_encode``             ``enc_reset``
 =================================== ===========================================
 
-The R-side twin, ``axi_r_choice``, needs two read streams and waits for HARQ
-combining or the encoder. ``axi_reads_open8`` (eight read bursts open at once)
+``axi_r_choice``, the R-side twin of ``axi_b_choice``, needs two read streams
+and is hit by ``random_harq`` and ``enc_random``. ``axi_reads_open8`` (eight read bursts open at once)
 is counted but not required, because the LLR stream alone may hold fewer
 bursts than that in its buffer. ``resume_several_halted`` (one ``RESUME`` for
 more than one halting job) is counted but not required, because the block
 never has two halting jobs in flight.
+
+The unit testbench of ``stn_esd`` (``make test-esd``) prints its own cover
+points and fails a seed that misses one of them. Its cases and the formal
+proof are in the early-state-decision note.
+
+======================================== ============================================
+``test-esd`` cover point                 hit when
+======================================== ============================================
+``accepted``                             a stage is accepted
+``accepted_at_stage_2``                  stage 2 of a segment, the first that may be
+                                         decided, is accepted
+``accepted_with_possible_set``           a stage is accepted while decided
+                                         neighbours restrict P_j
+``candidate_rejected``                   a candidate lies outside P_j
+``candidate_at_stage_0_or_1``            stage 0 or 1 passes the threshold test and
+                                         must not be accepted
+``decided_earlier``                      a stage decided in an earlier pass is seen
+                                         again
+``decided_bit``, ``decided_bit_read``    a decided bit is derived, and read from
+                                         the stage record
+``vector_masked``                        a written vector has states held at the
+                                         floor
+``words_written_in_later_pass``          a reading pass writes some words
+``no_word_written_in_later_pass``        a reading pass writes no word
+``unused_word_not_read``                 a reading pass skips a word that holds no
+                                         decision
+``threshold_0``, ``threshold_255``       a decision pass runs at either end of the
+                                         threshold range
+``memory_random_after_reset``            the first job runs on the memory as it
+                                         came out of power-up
+``memory_left_by_previous_job``          a job of the same W starts on the words
+                                         of a job that decided stages
+``reset_mid_pass``, ``flush_mid_pass``   a pass is cut by a reset or a flush, and
+                                         the next start is in the first cycle after
+``record_read``                          a stage-record read inside its window
+======================================== ============================================
 
 Running
 -------
@@ -293,9 +458,14 @@ Running
 line prints ``TEST <name> SEED <n>: PASS`` or ``FAIL``, and the target closes
 with ``N passed, M failed``. A failing line listed with its reason in
 ``dv/tests/cases/known_issues.list`` still runs and reports, and does not fail
-the target. ``make latency`` runs the latency test alone and writes
-``build/tb/latency.txt``. One test runs by hand as
+the target. ``make latency`` runs the latency and latency_harq tests and
+writes ``build/tb/latency.txt``, ``make latency-enc`` runs latency_enc into
+``build/tb/latency_enc.txt``, and ``make energy`` runs the energy test. One
+test runs by hand as
 ``build/tb/obj/Vstn_tb_top +TEST=<name> +SEED=<n> +JOBS=<n>``, with
-``+MAX_CYCLES`` for the watchdog (four million cycles by default). The list
-of 27 runs takes about 45 s on 8 cores, after a build of about two minutes.
+``+MAX_CYCLES`` for the watchdog (four million cycles by default) and
+``+CASE_LIMIT`` for the number of case lines printed (40 by default). The list
+of 50 runs takes about five minutes with ``TB_PARALLEL=3``, after a build of
+about two minutes. Most of the time of the short tests is spent in the
+constraint solver that ``randomize()`` calls, at about four jobs a second.
 

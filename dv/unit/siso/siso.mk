@@ -6,8 +6,9 @@ RTL_PKG ?= rtl/pkg/stn_pkg.sv
 
 SISO_DIR := dv/unit/siso
 SISO_BUILD := $(BUILD)/siso
-SISO_RTL := $(RTL_PKG) $(shell cat rtl/prim/prim.f rtl/siso/siso.f)
+SISO_RTL := $(RTL_PKG) $(shell cat rtl/prim/prim.f rtl/esd/esd.f rtl/siso/siso.f)
 SISO_MODEL := dv/model/stn_model_pkg.sv
+SISO_MODEL += dv/unit/esd/stn_esd_props.sv dv/unit/esd/stn_esd_bind.sv
 SISO_SEEDS := 1 2
 SISO_RUN := +verilator+rand+reset+2 +verilator+quiet
 
@@ -15,9 +16,9 @@ SISO_RUN := +verilator+rand+reset+2 +verilator+quiet
 
 TESTS += test-siso
 
-$(SISO_BUILD)/Vtb: $(SISO_RTL) rtl/siso/siso.f $(wildcard dv/model/*) $(SISO_DIR)/tb_stn_siso.sv
+$(SISO_BUILD)/Vtb: $(SISO_RTL) rtl/siso/siso.f rtl/esd/esd.f $(wildcard dv/model/*) $(SISO_DIR)/tb_stn_siso.sv
 	@mkdir -p $(SISO_BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) --binary -j 4 --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED \
+	$(VERILATOR) $(VFLAGS_COMMON) --binary -j 2 --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED \
 	  -Mdir $(SISO_BUILD)/obj -o ../Vtb +incdir+dv/model \
 	  $(SISO_RTL) $(SISO_MODEL) $(SISO_DIR)/tb_stn_siso.sv --top-module tb_stn_siso \
 	  > $(SISO_BUILD)/build.log 2>&1 || { tail -30 $(SISO_BUILD)/build.log; exit 1; }

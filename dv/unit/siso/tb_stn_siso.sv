@@ -22,6 +22,9 @@ module tb_stn_siso;
   logic first_job;
   logic first_dec;
   logic abort;
+  logic [ESD_THRESH_W-1:0] esd_thresh;
+  logic esd_decide;
+  logic esd_read;
   logic in_valid;
   siso_in_t lane_in[LANES];
   logic out_valid[LANES];
@@ -31,6 +34,7 @@ module tb_stn_siso;
   metric_vec_t seg_alpha[LANES];
   logic seg_beta_valid[LANES];
   metric_vec_t seg_beta[LANES];
+  logic [5:0] acc_strobe[LANES];  // metric rd, wr, decided rd, wr, boundary rd, wr
 
   for (genvar t = 0; t < LANES; t++) begin : g_engine
     localparam int PREV = (t == 0) ? 0 : t - 1;
@@ -50,6 +54,9 @@ module tb_stn_siso;
         .i_dec            (dec),
         .i_first_job      (first_job),
         .i_first_dec      (first_dec),
+        .i_esd_thresh     (esd_thresh),
+        .i_esd_decide     (esd_decide),
+        .i_esd_read       (esd_read),
         .i_abort          (abort),
         .i_in_valid       (in_valid),
         .i_in             (lane_in[t]),
@@ -63,13 +70,20 @@ module tb_stn_siso;
         .i_seg_alpha_valid((t == 0) ? 1'b0 : seg_alpha_valid[PREV]),
         .i_seg_alpha      (seg_alpha[PREV]),
         .i_seg_beta_valid ((t == LANES - 1) ? 1'b0 : seg_beta_valid[NEXT]),
-        .i_seg_beta       (seg_beta[NEXT])
+        .i_seg_beta       (seg_beta[NEXT]),
+        .o_acc_metric_rd  (acc_strobe[t][0]),
+        .o_acc_metric_wr  (acc_strobe[t][1]),
+        .o_acc_decided_rd (acc_strobe[t][2]),
+        .o_acc_decided_wr (acc_strobe[t][3]),
+        .o_acc_boundary_rd(acc_strobe[t][4]),
+        .o_acc_boundary_wr(acc_strobe[t][5])
     );
   end
 
   // OUTPUT MONITOR
   siso_out_t out_q[LANES][$];
   int done_count[LANES];
+  int acc_count[LANES][6];
   longint unsigned cycle = 0;
   longint unsigned first_in_cycle;
   longint unsigned done_cycle;
@@ -79,6 +93,11 @@ module tb_stn_siso;
     for (int t = 0; t < LANES; t++) begin
       if (out_valid[t]) begin
         out_q[t].push_back(lane_out[t]);
+      end
+      for (int a = 0; a < 6; a++) begin
+        if (acc_strobe[t][a]) begin
+          acc_count[t][a] <= acc_count[t][a] + 1;
+        end
       end
       if (done[t]) begin
         done_count[t] <= done_count[t] + 1;
@@ -173,10 +192,16 @@ module tb_stn_siso;
     int half_iters;
     int abort_at;  // cycles into the second half-iteration, 0 for none
     int reset_at;  // cycles into the second half-iteration, 0 for none
+    bit esd;  // early state decision
+    int esd_thresh;
+    int esd_start;  // first iteration with decisions
   } case_t;
 
   int passed = 0;
   int failed = 0;
+  int decided_stages = 0;
+  int decided_bits = 0;
+  int flagged_kept = 0;
   int mismatches_shown = 0;
 
   // Job data in the natural order of the block
@@ -189,6 +214,7 @@ module tb_stn_siso;
   int tail_dec[2][6];
   int x_ext[];
   bit x_hard[];
+  bit x_flag[];
 
   task automatic make_job(case_t tc);
     bit info[];
@@ -210,6 +236,7 @@ module tb_stn_siso;
     d2 = new[k];
     x_ext = new[k];
     x_hard = new[k];
+    x_flag = new[k];
 
     foreach (perm[i]) begin
       perm[i] = i;
@@ -260,6 +287,7 @@ module tb_stn_siso;
     foreach (x_ext[i]) begin
       x_ext[i]  = random_range(-128, 127);
       x_hard[i] = next_random() % 2;
+      x_flag[i] = next_random() % 2;
     end
   endtask
 
@@ -276,6 +304,7 @@ module tb_stn_siso;
     for (int t = 0; t < LANES; t++) begin
       out_q[t].delete();
       done_count[t] = 0;
+      acc_count[t] = '{default: 0};
     end
   endtask
 
@@ -297,8 +326,9 @@ module tb_stn_siso;
 
   // One half-iteration on the engines, cut by an abort or a reset cut_at
   // cycles after the first input when cut_at is not zero
-  task automatic drive_half(bit dec_flag, bit first_job_flag, bit first_dec_flag, int sys[],
-                            int par[], int apr[], bit hard_prev[], int cut_at, bit cut_by_reset,
+  task automatic drive_half(bit dec_flag, bit first_job_flag, bit first_dec_flag, bit decide_flag,
+                            bit read_flag, int thresh, int sys[], int par[], int apr[],
+                            bit hard_prev[], bit flag_prev[], int cut_at, bit cut_by_reset,
                             output bit completed);
     int waited;
     completed = 1'b0;
@@ -312,6 +342,9 @@ module tb_stn_siso;
     dec = dec_flag;
     first_job = first_job_flag;
     first_dec = first_dec_flag;
+    esd_decide = decide_flag;
+    esd_read = read_flag;
+    esd_thresh = ESD_THRESH_W'(thresh);
     @(negedge clk);
 
     // The flags are sampled with the start only
@@ -319,6 +352,9 @@ module tb_stn_siso;
     dec = 1'(next_random() % 2);
     first_job = 1'(next_random() % 2);
     first_dec = 1'(next_random() % 2);
+    esd_read = 1'(next_random() % 2);
+    esd_decide = esd_read || 1'(next_random() % 2);
+    esd_thresh = ESD_THRESH_W'(next_random());
     repeat (random_range(0, 3)) @(negedge clk);
 
     waited = 0;
@@ -336,7 +372,7 @@ module tb_stn_siso;
         lane_in[t].parity = CH_W'(par[stage]);
         lane_in[t].apriori = EXT_W'(apr[stage]);
         lane_in[t].hard = hard_prev[stage];
-        lane_in[t].decided = first_job_flag ? 1'(next_random() % 2) : 1'b0;
+        lane_in[t].decided = first_job_flag ? 1'(next_random() % 2) : flag_prev[stage];
       end
       if (j == 0) begin
         first_in_cycle = cycle;
@@ -381,6 +417,11 @@ module tb_stn_siso;
     int ext_m[];
     bit hard_m[];
     bit changed_m[];
+    bit flag_prev[];
+    bit flag_m[];
+    bit decide;
+    bit read;
+    bit first_decide;
     bit completed;
     bit ok;
     int bad;
@@ -400,6 +441,7 @@ module tb_stn_siso;
     par = new[k];
     apr = new[k];
     hard_prev = new[k];
+    flag_prev = new[k];
 
     job_h = 1;
     halves = 0;
@@ -415,13 +457,18 @@ module tb_stn_siso;
         par[j] = (d == 0) ? d1[j] : d2[j];
         apr[j] = x_ext[n];
         hard_prev[j] = x_hard[n];
+        flag_prev[j] = x_flag[n];
       end
       tail6 = tail_dec[d];
+      decide = tc.esd && (job_h >= 2 * tc.esd_start - 1);
+      read = tc.esd && (job_h >= 2 * tc.esd_start + 1);
+      first_decide = decide && !read;
 
       // A cut in the second half-iteration drops the job, which then starts
       // again from a new model in the first cycle after the cut.
       if (job_h == 2 && cut_at != 0) begin
-        drive_half(d != 0, 1'b0, 1'b1, sys, par, apr, hard_prev, cut_at, cut_by_reset, completed);
+        drive_half(d != 0, 1'b0, 1'b1, decide, read, tc.esd_thresh, sys, par, apr, hard_prev,
+                   flag_prev, cut_at, cut_by_reset, completed);
         if (out_q[0].size() >= w || done_count[0] != 0) begin
           $display("FAIL %s seed %0d: the engines finished despite the cut", tc.name, seed);
           failed++;
@@ -432,10 +479,15 @@ module tb_stn_siso;
         continue;
       end
 
-      drive_half(d != 0, job_h == 1, job_h <= 2, sys, par, apr, hard_prev, 0, 1'b0, completed);
+      drive_half(d != 0, job_h == 1, job_h <= 2, decide, read, tc.esd_thresh, sys, par, apr,
+                 hard_prev, flag_prev, 0, 1'b0, completed);
 
-      model.half_iteration(d, job_h == 1, job_h <= 2, sys, par, apr, hard_prev, tail6, ext_m,
-                           hard_m, changed_m);
+      model.half_iteration_esd(d, job_h == 1, job_h <= 2, decide, first_decide, tc.esd_thresh,
+                               sys, par, apr, hard_prev, flag_prev, tail6, ext_m, hard_m,
+                               changed_m, flag_m);
+      decided_stages += model.decided_new;
+      decided_bits += model.decided_bits;
+      flagged_kept += model.flagged_kept;
 
       ok  = completed;
       bad = 0;
@@ -454,21 +506,36 @@ module tb_stn_siso;
                    t, done_count[t]);
           ok = 1'b0;
         end
+        // A stage that is not decided writes and reads the alpha array once
+        begin
+          int windows;
+          int expected[6];
+          windows = (w + WIN_LEN - 1) / WIN_LEN;
+          expected = '{model.metric_stages[t], model.metric_stages[t], model.dstate_reads[t],
+                       model.dstate_writes[t], (job_h <= 2) ? 0 : windows - 1, windows - 1};
+          for (int a = 0; a < 6; a++) begin
+            if (acc_count[t][a] != expected[a]) begin
+              $display("FAIL %s seed %0d h %0d: engine %0d access strobe %0d counted %0d, expected %0d",
+                       tc.name, seed, job_h, t, a, acc_count[t][a], expected[a]);
+              ok = 1'b0;
+            end
+          end
+        end
         for (int i = 0; i < w; i++) begin
           int stage;
           siso_out_t seen;
           stage = t * w + backward_stage(i);
           seen  = out_q[t][i];
           if (int'(seen.extrinsic) != ext_m[stage] || seen.hard != hard_m[stage] ||
-              seen.changed != changed_m[stage] || seen.decided) begin
+              seen.changed != changed_m[stage] || seen.decided != flag_m[stage]) begin
             ok = 1'b0;
             bad++;
             if (mismatches_shown < 20) begin
               mismatches_shown++;
               $display(
-                  "MISMATCH %s seed %0d K %0d h %0d stage %0d: expected ext %0d hard %0d changed %0d, seen ext %0d hard %0d changed %0d decided %0d",
+                  "MISMATCH %s seed %0d K %0d h %0d stage %0d: expected ext %0d hard %0d changed %0d decided %0d, seen ext %0d hard %0d changed %0d decided %0d",
                   tc.name, seed, k, job_h, stage, ext_m[stage], hard_m[stage], changed_m[stage],
-                  seen.extrinsic, seen.hard, seen.changed, seen.decided);
+                  flag_m[stage], seen.extrinsic, seen.hard, seen.changed, seen.decided);
             end
           end
         end
@@ -493,12 +560,15 @@ module tb_stn_siso;
         n = (d == 0) ? j : perm[j];
         x_ext[n] = ext_m[j];
         x_hard[n] = hard_m[j];
+        x_flag[n] = flag_m[j];
         if (job_h == 1 && tc.apriori == APR_SATURATED) begin
           x_ext[n]  = (next_random() % 2) ? EXT_MAX : -EXT_MAX;
           x_hard[n] = next_random() % 2;
+          x_flag[n] = 1'b0;
         end else if (job_h == 1 && tc.apriori == APR_WIDE) begin
           x_ext[n]  = random_range(-EXT_MAX, EXT_MAX);
           x_hard[n] = next_random() % 2;
+          x_flag[n] = 1'b0;
         end
       end
 
@@ -519,28 +589,42 @@ module tb_stn_siso;
     end
     void'($value$plusargs("violate=%s", violation));
 
-    cases.push_back('{"short log-map", 40, 0, 16, 6.0, 6.0, 0, APR_MODEL, 6, 0, 0});
-    cases.push_back('{"short max-log", 40, 1, 11, 6.0, 6.0, 0, APR_MODEL, 6, 0, 0});
-    cases.push_back('{"one window", 128, 0, 16, 4.0, 8.0, 0, APR_MODEL, 4, 0, 0});
-    cases.push_back('{"two windows", 136, 1, 8, 8.0, 6.0, 0, APR_MODEL, 4, 0, 0});
-    cases.push_back('{"partial window log-map", 1000, 0, 16, 5.0, 7.0, 0, APR_MODEL, 6, 0, 0});
-    cases.push_back('{"partial window max-log", 1000, 1, 12, 5.0, 7.0, 0, APR_MODEL, 6, 0, 0});
-    cases.push_back('{"low noise", 2048, 0, 16, 12.0, 3.0, 0, APR_MODEL, 4, 0, 0});
-    cases.push_back('{"high noise", 512, 1, 13, 2.0, 9.0, 0, APR_MODEL, 6, 0, 0});
-    cases.push_back('{"saturated log-map", 256, 0, 16, 0.0, 0.0, 1, APR_SATURATED, 4, 0, 0});
-    cases.push_back('{"saturated max-log", 256, 1, 16, 0.0, 0.0, 1, APR_SATURATED, 4, 0, 0});
-    cases.push_back('{"saturated scale 1", 96, 1, 1, 0.0, 0.0, 1, APR_SATURATED, 4, 0, 0});
-    cases.push_back('{"wide a-priori log-map", 512, 0, 16, 0.0, 20.0, 0, APR_WIDE, 3, 0, 0});
-    cases.push_back('{"wide a-priori max-log", 512, 1, 15, 0.0, 20.0, 0, APR_WIDE, 3, 0, 0});
+    cases.push_back('{"short log-map", 40, 0, 16, 6.0, 6.0, 0, APR_MODEL, 6, 0, 0, 0, 0, 0});
+    cases.push_back('{"short max-log", 40, 1, 11, 6.0, 6.0, 0, APR_MODEL, 6, 0, 0, 0, 0, 0});
+    cases.push_back('{"one window", 128, 0, 16, 4.0, 8.0, 0, APR_MODEL, 4, 0, 0, 0, 0, 0});
+    cases.push_back('{"two windows", 136, 1, 8, 8.0, 6.0, 0, APR_MODEL, 4, 0, 0, 0, 0, 0});
+    cases.push_back('{"partial window log-map", 1000, 0, 16, 5.0, 7.0, 0, APR_MODEL, 6, 0, 0, 0, 0, 0});
+    cases.push_back('{"partial window max-log", 1000, 1, 12, 5.0, 7.0, 0, APR_MODEL, 6, 0, 0, 0, 0, 0});
+    cases.push_back('{"low noise", 2048, 0, 16, 12.0, 3.0, 0, APR_MODEL, 4, 0, 0, 0, 0, 0});
+    cases.push_back('{"high noise", 512, 1, 13, 2.0, 9.0, 0, APR_MODEL, 6, 0, 0, 0, 0, 0});
+    cases.push_back('{"saturated log-map", 256, 0, 16, 0.0, 0.0, 1, APR_SATURATED, 4, 0, 0, 0, 0, 0});
+    cases.push_back('{"saturated max-log", 256, 1, 16, 0.0, 0.0, 1, APR_SATURATED, 4, 0, 0, 0, 0, 0});
+    cases.push_back('{"saturated scale 1", 96, 1, 1, 0.0, 0.0, 1, APR_SATURATED, 4, 0, 0, 0, 0, 0});
+    cases.push_back('{"wide a-priori log-map", 512, 0, 16, 0.0, 20.0, 0, APR_WIDE, 3, 0, 0, 0, 0, 0});
+    cases.push_back('{"wide a-priori max-log", 512, 1, 15, 0.0, 20.0, 0, APR_WIDE, 3, 0, 0, 0, 0, 0});
     for (int s = 1; s <= 16; s++) begin
-      cases.push_back('{"scale sweep", 40 + 8 * s, 1, s, 5.0, 7.0, 0, APR_MODEL, 3, 0, 0});
+      cases.push_back('{"scale sweep", 40 + 8 * s, 1, s, 5.0, 7.0, 0, APR_MODEL, 3, 0, 0, 0, 0, 0});
     end
-    cases.push_back('{"abort in inputs", 1000, 0, 16, 6.0, 6.0, 0, APR_MODEL, 4, 120, 0});
-    cases.push_back('{"abort in outputs", 40, 1, 9, 6.0, 6.0, 0, APR_MODEL, 4, 25, 0});
-    cases.push_back('{"reset in outputs", 1000, 1, 14, 6.0, 6.0, 0, APR_MODEL, 4, 0, 270});
-    cases.push_back('{"reset in inputs", 136, 0, 16, 6.0, 6.0, 0, APR_MODEL, 4, 0, 5});
-    cases.push_back('{"longest log-map", 6144, 0, 16, 6.0, 6.0, 0, APR_MODEL, 4, 0, 0});
-    cases.push_back('{"longest max-log", 6144, 1, 11, 4.0, 8.0, 0, APR_MODEL, 4, 0, 0});
+    cases.push_back('{"abort in inputs", 1000, 0, 16, 6.0, 6.0, 0, APR_MODEL, 4, 120, 0, 0, 0, 0});
+    cases.push_back('{"abort in outputs", 40, 1, 9, 6.0, 6.0, 0, APR_MODEL, 4, 25, 0, 0, 0, 0});
+    cases.push_back('{"reset in outputs", 1000, 1, 14, 6.0, 6.0, 0, APR_MODEL, 4, 0, 270, 0, 0, 0});
+    cases.push_back('{"reset in inputs", 136, 0, 16, 6.0, 6.0, 0, APR_MODEL, 4, 0, 5, 0, 0, 0});
+    cases.push_back('{"longest log-map", 6144, 0, 16, 6.0, 6.0, 0, APR_MODEL, 4, 0, 0, 0, 0, 0});
+    cases.push_back('{"longest max-log", 6144, 1, 11, 4.0, 8.0, 0, APR_MODEL, 4, 0, 0, 0, 0, 0});
+
+    // Early state decision
+    cases.push_back('{"esd short", 40, 0, 16, 10.0, 4.0, 0, APR_MODEL, 8, 0, 0, 1, 10, 1});
+    cases.push_back('{"esd short max-log", 40, 1, 12, 12.0, 3.0, 0, APR_MODEL, 8, 0, 0, 1, 0, 1});
+    cases.push_back('{"esd two windows", 136, 0, 16, 8.0, 5.0, 0, APR_MODEL, 8, 0, 0, 1, 20, 1});
+    cases.push_back('{"esd partial window", 1000, 0, 16, 8.0, 5.0, 0, APR_MODEL, 8, 0, 0, 1, 30, 1});
+    cases.push_back('{"esd from iteration 2", 1000, 1, 10, 6.0, 6.0, 0, APR_MODEL, 8, 0, 0, 1, 12, 2});
+    cases.push_back('{"esd threshold 0", 512, 0, 16, 4.0, 8.0, 0, APR_MODEL, 6, 0, 0, 1, 0, 1});
+    cases.push_back('{"esd threshold 255", 512, 0, 16, 12.0, 2.0, 0, APR_MODEL, 4, 0, 0, 1, 255, 1});
+    cases.push_back('{"esd saturated", 256, 0, 16, 0.0, 0.0, 1, APR_MODEL, 6, 0, 0, 1, 40, 1});
+    cases.push_back('{"esd noisy", 1000, 0, 16, 3.0, 9.0, 0, APR_MODEL, 8, 0, 0, 1, 8, 1});
+    cases.push_back('{"esd abort", 1000, 0, 16, 8.0, 5.0, 0, APR_MODEL, 6, 200, 0, 1, 20, 1});
+    cases.push_back('{"esd reset", 136, 1, 16, 8.0, 5.0, 0, APR_MODEL, 6, 0, 60, 1, 20, 1});
+    cases.push_back('{"esd longest", 6144, 0, 16, 8.0, 5.0, 0, APR_MODEL, 6, 0, 0, 1, 20, 1});
 
     mode = MODE_LOG_MAP;
     scale = SCALE_W'(16);
@@ -550,6 +634,9 @@ module tb_stn_siso;
     dec = 1'b0;
     first_job = 1'b0;
     first_dec = 1'b0;
+    esd_thresh = '0;
+    esd_decide = 1'b0;
+    esd_read = 1'b0;
     abort = 1'b0;
     in_valid = 1'b0;
     lane_in = '{default: '0};
@@ -561,6 +648,8 @@ module tb_stn_siso;
       run_case(cases[i], seed * 1000 + i + 1);
     end
 
+    $display("ESD %0d stages decided, %0d decided bits written, %0d flagged words kept",
+             decided_stages, decided_bits, flagged_kept);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -1,0 +1,582 @@
+Early state decision
+====================
+
+Every SISO engine contains one ``stn_esd``. It sits beside the forward unit,
+at the point where a stage's normalized forward metrics are written to the
+alpha array, and it implements the early-state-decision rules of the decoder
+note bit-exactly. For each stage of the forward stream it decides whether the
+stage is decided, gives the vector that replaces alpha for the backward unit
+and tells the engine whether the alpha array is written. It also owns the
+engine's decided-state memory and a small per-stage record that the backward
+and extrinsic units read.
+
+The add-compare-select loop of the forward unit is not touched. The forward
+recursion always continues with the computed metrics, and impossible states
+are only held at the floor in the stored vector.
+
+.. code-block:: text
+
+   i_start --> job flags, read of words 0 and 1
+                          |
+   decided-state RAM --> word slots (4 x 16 bits) --> old terms of P_j
+          ^                                              |
+          |          i_fwd_alpha --> candidate test --> acceptance --> o_fwd_*
+          |                                              ^    |
+          +------- word assembly <-----------------------+    +--> stage record
+                                          this-pass loop (stages j-1, j-2)
+                                                                   |
+                                      i_bwd_addr, i_bit_addr ------+--> o_bwd_*, o_bit_*
+
+Design
+------
+
+We index the forward stream by the local stage ``j`` (0 to W - 1) of the
+engine's segment. Stage ``j`` is presented on ``i_fwd_alpha`` in cycle
+``f_j``, and the stream is unbroken, so ``f_j = f_0 + j``. Everything about
+stage ``j`` is resolved combinationally in cycle ``f_j``:
+
+* The candidate test marks the states with ``alpha_j(s) + T >= 0``. Every
+  normalized vector has a zero and ``T >= 0``, so stage ``j`` is a candidate
+  exactly when one state is marked, and that state is ``c``.
+* The possible set is ``P_j = P_old & F_1(N_{j-1}) & F_2(N_{j-2})``.
+  ``P_old`` is formed from the decisions of earlier half-iterations at
+  ``j - 2`` to ``j + 2`` (stages outside 0 to W - 1 add no term), and
+  ``N_{j-1}`` and ``N_{j-2}`` are the stages accepted in this pass, kept in
+  two registers. This is the only feedback path of the unit, a loop over 8-bit
+  sets that is separate from the metric loop.
+* The stage is accepted when decisions are enabled, ``j >= 2``, it is not
+  already decided, it is a candidate and ``c`` is in ``P_j``.
+* A stage that is decided (read from memory or accepted) is not written to the
+  alpha array. Any other stage is written with ``alpha_j(s)`` for ``s`` in
+  ``P_j`` and ``min(alpha_j(s), -128)`` for the other states.
+* When stages ``j - 1`` and ``j`` are both decided, the decided bit of stage
+  ``j - 1`` is ``D_j[2] ^ D_{j-1}[1] ^ D_{j-1}[0]``.
+
+The four trellis look-ups are constant tables of eight 8-bit sets:
+
+===== ========== ============== ========== ==============
+state ``F_1``    ``F_2``        ``B_1``    ``B_2``
+===== ========== ============== ========== ==============
+0     {0, 4}     {0, 2, 4, 6}   {0, 1}     {0, 1, 2, 3}
+1     {0, 4}     {0, 2, 4, 6}   {2, 3}     {4, 5, 6, 7}
+2     {1, 5}     {0, 2, 4, 6}   {4, 5}     {0, 1, 2, 3}
+3     {1, 5}     {0, 2, 4, 6}   {6, 7}     {4, 5, 6, 7}
+4     {2, 6}     {1, 3, 5, 7}   {0, 1}     {0, 1, 2, 3}
+5     {2, 6}     {1, 3, 5, 7}   {2, 3}     {4, 5, 6, 7}
+6     {3, 7}     {1, 3, 5, 7}   {4, 5}     {0, 1, 2, 3}
+7     {3, 7}     {1, 3, 5, 7}   {6, 7}     {4, 5, 6, 7}
+===== ========== ============== ========== ==============
+
+Two steps apart only half of the states are excluded, because bit ``r1`` of
+a state becomes bit ``r3`` two steps later and nothing else is fixed.
+
+Decided-state memory
+--------------------
+
+The memory is one ``stn_ram_1p`` of 768 words of 16 bits (12,288 bits, a
+macro under synthesis). Word ``i`` of decoder ``d`` is at address
+``384 d + i`` and holds local stages ``4i`` to ``4i + 3``, stage ``j`` in bits
+``4(j mod 4) + 3`` (decided flag) down to ``4(j mod 4)`` (state), as the
+decoder note defines.
+
+A half-iteration with ``i_read`` visits each of the ``ceil(W/4)`` words of
+its segment once, and reads a word only if its used flag is set. Words 0 and
+1 are visited in the two cycles after ``i_start``. Word ``i >= 2`` is visited
+in cycle ``f_{4i-7}``. In the following cycle the word is captured into one
+of four word slots (slot ``i mod 4``), as read or, for a word that was not
+read, as undecided, and the old terms of stage ``j`` are read from the slots.
+Without ``i_read`` the slots are ignored and every stage counts as undecided.
+
+The used flags are 2 x 384 flops, one per word and decoder. A decoder's flags
+are cleared by the ``i_start`` of its first decision half-iteration (``i_decide``
+without ``i_read``) and by reset, and a word's flag is set when the word is
+written. In a half-iteration with ``i_decide`` the word of stages ``4i`` to
+``4i + 3`` is assembled as the stages are resolved and written in the cycle
+after its last stage, ``f_e + 1`` with ``e = min(4i + 3, W - 1)``, only if
+one of its stages was accepted in this half-iteration. Undecided stages and
+stages at or beyond W are written as zero. Reads fall in cycles ``f_j`` with
+``j mod 4 = 1`` and writes in cycles ``f_j`` with ``j mod 4 = 0`` or after
+the last stage, so a read and a write never share a cycle. A half-iteration
+without ``i_decide`` neither reads nor writes.
+
+The flags cut the memory's traffic to the words that hold decisions. Without
+them every later decision half-iteration would read every word, which at the
+energy target's operating point costs more accesses than the decided stages
+save in the forward-metric arrays.
+
+Stage record
+------------
+
+The stage record is a flop array of 64 entries, addressed like the alpha
+array (``j mod 64``). In cycle ``f_j`` entry ``j`` is written with the decided
+flag and state of stage ``j`` and a cleared bit, and entry ``j - 1`` gets its
+decided bit when one is derived. The backward unit reads the decided flag
+combinationally in the cycle of its alpha-array read, to suppress that read,
+and the decided bit one cycle later, when it enters the extrinsic pipeline.
+
+Timing
+------
+
+All times are cycles, with ``s`` the cycle of ``i_start``. In ``stn_siso``
+the forward stream is the record stream of the forward unit, so ``f_j =
+t_0 + j + 5`` for the first input ``t_0 >= s + 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Event
+     - Cycle
+   * - ``i_start`` samples ``i_dec``, ``i_seg_len``, ``i_thresh``,
+       ``i_decide``, ``i_read``
+     - ``s``
+   * - first stage ``i_fwd_valid``
+     - ``f_0 >= s + 3``, then W consecutive cycles
+   * - ``o_fwd_*`` of stage ``j``
+     - ``f_j``, combinational from ``i_fwd_alpha`` and registers
+   * - memory read of word 0, word 1
+     - ``s + 1``, ``s + 2``, with ``i_read`` and the word's used flag only
+   * - memory read of word ``i >= 2``, ``4i < W``
+     - ``f_{4i-7}``, with ``i_read`` and the word's used flag only
+   * - memory write of word ``i``
+     - ``f_e + 1``, ``e = min(4i + 3, W - 1)``, with ``i_decide`` and a
+       stage of the word accepted in this half-iteration
+   * - ``o_bwd_decided``, ``o_bwd_state`` of stage ``j``
+     - valid for ``i_bwd_addr = j mod 64`` in cycles ``f_j + 1`` to
+       ``f_j + 64``
+   * - ``o_bit_valid``, ``o_bit`` of stage ``j``
+     - valid for ``i_bit_addr = j mod 64`` in cycles ``f_j + 2`` to
+       ``f_j + 64``
+
+In ``stn_siso`` the backward unit reads stage ``k`` from the arrays in a cycle
+``R`` of ``f_k + 1`` to ``f_k + 63``, drives ``i_bwd_addr`` in that cycle and
+``i_bit_addr`` in cycle ``R + 1``, so both reads fall inside their windows.
+
+``i_flush`` and the reset clear the acceptance loop, the stream counter, the
+pending word write and the read schedule in the same edge. The memory is never
+enabled while ``i_rst_n`` is low.
+
+Ports of ``stn_esd``
+--------------------
+
+``stn_esd`` has no parameters. Inputs marked "sampled" are taken with
+``i_start`` and need only be stable in that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - 1, 1
+     - Engine clock and synchronous active-low reset
+   * - ``i_flush``
+     - 1
+     - Pulse, drops the half-iteration, clears all control state
+   * - ``i_start``
+     - 1
+     - Pulse, starts a half-iteration. Never while a forward stream or a word
+       write is pending
+   * - ``i_dec``
+     - 1
+     - Decoder, 0 for decoder 1. Sampled
+   * - ``i_seg_len``
+     - ``SEG_W``
+     - Segment length W, 10 to 1,536. Sampled
+   * - ``i_thresh``
+     - ``ESD_THRESH_W``
+     - Threshold T, 0 to 255. Sampled
+   * - ``i_decide``
+     - 1
+     - Decisions in this half-iteration. Sampled
+   * - ``i_read``
+     - 1
+     - Read the decided-state memory, a later decision half-iteration of the
+       decoder. Requires ``i_decide``. Sampled
+   * - ``i_fwd_valid``
+     - 1
+     - Stage ``j`` of the forward stream, W consecutive cycles per
+       half-iteration
+   * - ``i_fwd_alpha``
+     - ``metric_vec_t``
+     - Normalized ``alpha_j``, every state in [-511, 0] with a zero
+   * - ``o_fwd_write``
+     - 1
+     - Write the alpha array for stage ``j``, ``i_fwd_valid`` and not decided
+   * - ``o_fwd_alpha``
+     - ``metric_vec_t``
+     - Vector written for stage ``j`` (``alpha_j`` held at the floor outside
+       ``P_j``)
+   * - ``o_fwd_decided``
+     - 1
+     - Stage ``j`` is decided, earlier or in this pass
+   * - ``o_fwd_accept``
+     - 1
+     - Stage ``j`` is accepted in this pass
+   * - ``o_fwd_state``
+     - ``STATE_W``
+     - ``D_j``, meaningful only with ``o_fwd_decided``
+   * - ``i_bwd_addr``
+     - ``BUF_ADDR_W``
+     - Stage-record address of the backward read
+   * - ``o_bwd_decided``, ``o_bwd_state``
+     - 1, ``STATE_W``
+     - Decided flag and state at ``i_bwd_addr``, combinational
+   * - ``i_bit_addr``
+     - ``BUF_ADDR_W``
+     - Stage-record address of the decided-bit read
+   * - ``o_bit_valid``, ``o_bit``
+     - 1, 1
+     - Decided bit ``u_j`` at ``i_bit_addr`` and whether there is one,
+       combinational
+   * - ``o_acc_decided_rd``, ``o_acc_decided_wr``
+     - 1, 1
+     - The memory's read and write enables
+
+New ports of ``stn_siso``
+-------------------------
+
+The three job inputs are sampled with ``i_start``, like the other
+half-iteration inputs. The scheduler sets ``i_esd_decide`` when the job has
+early state decision on and ``h >= 2S - 1``, and ``i_esd_read`` when it is on
+and ``h >= 2S + 1``. Each strobe is high in exactly the cycles in which the
+named wrapper enable is high, and only while ``i_rst_n`` is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_esd_thresh``
+     - ``ESD_THRESH_W``
+     - Threshold T
+   * - ``i_esd_decide``
+     - 1
+     - Decisions in this half-iteration
+   * - ``i_esd_read``
+     - 1
+     - Read the decided-state memory
+   * - ``o_acc_metric_rd``, ``o_acc_metric_wr``
+     - 1, 1
+     - Alpha array read and write enables
+   * - ``o_acc_decided_rd``, ``o_acc_decided_wr``
+     - 1, 1
+     - Decided-state memory read and write enables
+   * - ``o_acc_boundary_rd``, ``o_acc_boundary_wr``
+     - 1, 1
+     - Boundary memory read and write enables
+
+The strobes come from the engine's gated clock domain. A counter on the
+ungated clock must count them only in cycles in which the engine clock is
+enabled.
+
+Engine integration
+------------------
+
+The engine connects the record stream of the forward unit to ``i_fwd_*`` and
+writes ``o_fwd_alpha`` to the alpha array under ``o_fwd_write``. The
+normalization file and the stage buffer are still written for every stage,
+because the backward recursion needs them. The alpha-array read of a stage
+is suppressed when ``o_bwd_decided`` is set, and in the next cycle the read
+data is replaced by the implied vector, 0 at ``D_k`` and -128 elsewhere.
+Note that a stored vector can lose its zero, when the largest state lies
+outside ``P_j``, so the backward unit only checks that what it reads lies in
+[-511, 0].
+
+The stage buffer carries the decided flag read with the a-priori (0 in the
+first half-iteration of a job). The extrinsic unit applies the precedence of
+the decoder note in its output register:
+
+#. own decided bit ``u``: extrinsic ``u ? -127 : 127``, hard bit ``u``,
+   decided flag 1,
+#. otherwise a flagged word read: extrinsic ``h ? -127 : 127`` with the hard
+   bit ``h`` read, decided flag 1,
+#. otherwise the computed word with decided flag 0.
+
+The changed flag is ``hard != h`` in every case, and 1 in the first
+half-iteration of the job. The second rule rebuilds the flagged word from its
+hard bit, which gives the word read unchanged because every flagged word the
+block writes has that form.
+
+With ``i_esd_decide`` low nothing is decided, ``P_j`` holds every state and
+the memory is idle, so the engine's outputs are those of the engine without
+early state decision. The latency from the first input to ``o_done`` stays
+``W + L0 + 11``.
+
+Assertions
+----------
+
+``stn_esd`` ends with these concurrent assertions:
+
+* the decided-state memory is never read and written in one cycle,
+* ``i_start`` never comes while a stream or a word write is pending,
+  ``i_read`` only with ``i_decide``, and ``i_fwd_valid`` on W consecutive
+  cycles,
+* no stage with ``j < 2`` is accepted, and nothing is accepted without
+  ``i_decide``,
+* a decided stage never has ``o_fwd_write`` set,
+* when stages ``j - 1`` and ``j`` are both decided, ``D_j`` is in
+  ``F_1(D_{j-1})``, and when ``j - 2`` and ``j`` are, ``D_j`` is in
+  ``F_2(D_{j-2})``,
+* a derived decided bit agrees with its two states: the branch from
+  ``D_{j-1}`` with input ``u_{j-1}`` ends in ``D_j``,
+* every accepted state has ``alpha_j(c) = 0`` and all other states below
+  ``-T``.
+
+The two reachability assertions also cover decisions read from the memory,
+so they hold only while the words read are ones this unit wrote earlier in
+the job. The used flags make this true in the block, because a word is read
+only after this job wrote it and the flags are cleared by the first decision
+half-iteration of each decoder. A formal proof of ``stn_esd`` alone must
+still assume that the memory returns what was written, for example by
+starting each decoder with a pass without ``i_read``.
+
+``stn_siso`` adds that a stage decided in the record is never read from the
+alpha array and a decided stage of the forward stream never written, that an
+accepted state is the zero of its computed vector, that every flagged output
+word carries ±127 in agreement with its hard bit, and that nothing flagged is
+read in the first half-iteration of a job.
+
+Verification
+------------
+
+``make test-siso`` runs the engine testbench against ``stn_siso_model`` with
+early state decision on and off. The cases with decisions cover K = 40, 136,
+256, 512, 1,000 and 6,144, both modes, thresholds 0 to 255, start iterations
+1 and 2, saturated channel values (the high-SNR case of the acceptance check),
+an abort and a reset in a decision half-iteration, and stale decided flags in
+the first half-iteration. Every output word (extrinsic, hard bit, changed and
+decided flags) and the per-engine count of every access strobe are compared
+with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - ``make test-siso``, seed 1, 47 cases
+     - 214 passed, 0 failed, 20,059 stages decided
+   * - ``make test-siso``, seed 2, 47 cases
+     - 214 passed, 0 failed, 20,234 stages decided
+   * - latency at K = 6,144, decisions on
+     - 1,579 cycles from the first input to ``o_done`` (W + 43)
+   * - ``make timing-siso``, forward loop slack
+     - 8.78 ns with the unit, 8.77 ns without it
+   * - ``make timing-siso``, worst path through ``stn_esd``
+     - 5.5 ns from the forward record to the acceptance loop
+   * - top level, seed 1: ``esd_random``, ``esd_high_snr``, ``esd_k40``,
+       ``esd_crc_fail``, ``esd_conflict``, ``esd_back_to_back``
+     - 6 passed, 0 failed
+   * - top level, seed 1: ``esd_after_reset``
+     - not run to a verdict, the testbench stops on a null object
+
+Unit testbench and proof
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-esd`` builds ``dv/unit/esd/tb_stn_esd.sv``, four units side by
+side like the four engines, and drives them in lockstep with the cycle timing
+of the port table. Expected values come from ``stn_esd_model``. The testbench
+replays each pass in forward order with the model's possible set, candidate
+test, stored vector, decided bit and word packing, and applies the memory
+rules of the decoder note. In every cycle it checks:
+
+* ``o_fwd_decided``, ``o_fwd_accept``, ``o_fwd_state`` and ``o_fwd_write`` of
+  every stage, and ``o_fwd_alpha`` of every written stage,
+* ``o_bwd_decided``, ``o_bwd_state``, ``o_bit_valid`` and ``o_bit`` whenever
+  the address names an entry inside its window, at the addresses the backward
+  unit uses during its reads and at random ones in every other cycle,
+* ``o_acc_decided_rd`` and ``o_acc_decided_wr`` against the cycles of the
+  timing table, which fixes their counts as well, and no strobe in reset.
+
+The words in the memory are not visible at the ports. They are checked
+through the stages that a later pass reports as decided. For blocks decoded
+in the model, the decided state of every stage and the word counts of every
+engine are also compared with ``stn_siso_model``, so the replay and the
+model's decoder check each other.
+
+Forward metrics come from two sources. Random vectors keep the stored-alpha
+rule (every state in [-511, 0], exactly one zero) and follow one trellis path
+per engine and job. A tenth of the zeros lie off the path, and some vectors
+put their second value on the threshold, just below it, or at a second zero.
+Decoded blocks come from ``stn_siso_model`` with early state decision on, so
+later passes see the decided bits of earlier ones. The pass inputs carry
+random values outside the start cycle, and a quarter of the jobs start every
+stream three cycles after its start and every pass right after the last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Case
+     - Jobs
+     - Contents
+   * - ``k40_random``
+     - 12
+     - K = 40, random vectors, thresholds 0 to 120 with 0 and 255 often, start
+       iteration 1 to 3, up to 16 half-iterations
+   * - ``siso_strong``
+     - 4
+     - K = 40, 128, 1,024 and 6,144, saturated channel values, T = 40, decisions
+       from half-iteration 1 (the high-SNR case of DR3)
+   * - ``siso_noisy``
+     - 4
+     - K = 40, 256, 1,056 and 6,144 at Es/N0 of -4 to 0 dB, T = 8 to 60, start
+       iteration 1 to 3
+   * - ``pair_first``, ``pair_second``
+     - 2 + 2
+     - one K, the second job deciding from iteration 1 on the words the first
+       left behind (DR2)
+   * - ``random_k``
+     - 6
+     - K drawn from the whole LTE table, random vectors
+   * - ``esd_off``, ``start_beyond_limit``
+     - 2
+     - nothing decided, vectors unchanged, no memory access
+   * - ``reset_mid``, ``flush_mid``, ``after_cut``
+     - 6 + 6
+     - a reset of one to three cycles or a flush during the stream or the
+       record reads of a pass, at K = 40 and 6,144, and the next job in the
+       first cycle after it
+
+The first job of a run decides from iteration 1 on the memory as it came out
+of power-up, because the simulator starts every array random.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
+     - Result
+   * - ``make test-esd``, seed 1
+     - 44 passed, 0 failed, 3,194,840 checks
+   * - ``make test-esd``, seed 2
+     - 44 passed, 0 failed, 2,244,362 checks
+   * - ``make test-esd``, seed 3
+     - 44 passed, 0 failed, 3,254,651 checks
+
+Reachability properties
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/esd/stn_esd_props.sv`` states the property of the requirements on
+the ports of ``stn_esd``. ``dv/unit/esd/stn_esd_bind.sv`` binds it to every
+instance, and ``test-esd``, ``test-siso`` and the top-level testbench compile
+the bind. The checker follows the forward stream, keeps for each decoder the
+states the unit reported in the job, and keeps a copy of the stage record.
+Each property is a clocked assertion of one expression, so Verilator and
+SymbiYosys read the same file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Rule
+   * - ``a_reach_back``
+     - a decided stage lies in ``F_1`` of a decided stage ``j - 1`` and in
+       ``F_2`` of a decided stage ``j - 2`` of the same pass
+   * - ``a_reach_ahead``
+     - a decided stage lies in ``B_1`` and ``B_2`` of stages ``j + 1`` and
+       ``j + 2`` decided in earlier passes
+   * - ``a_accept``
+     - an accepted stage has ``j >= 2``, was not decided, passes the threshold
+       test and lies in ``P_j``
+   * - ``a_persist``, ``a_no_phantom``
+     - a stage decided earlier in the job is reported decided with its state,
+       and nothing else is reported as decided earlier (DR2)
+   * - ``a_off``, ``a_write``, ``a_state``, ``a_vector``
+     - nothing decided without ``i_decide``, the alpha array written exactly
+       for undecided stages with the vector held at the floor outside
+       ``P_j``, and state 0 for undecided stages
+   * - ``a_record``, ``a_bit``
+     - the record reads back the forward stream, and a decided bit comes from
+       two decided neighbours of one pass and equals the input of their branch
+   * - ``a_memory``, ``a_counts``
+     - one access a cycle and none in reset, reads only in a reading pass, and
+       a whole pass reads the words that held a decision when it started and
+       writes the ones that gained a decision
+   * - ``a_read_order``, ``a_start``
+     - the rules for the environment: ``i_read`` only after the decoder's first
+       decision pass of the job and with its W, no start during a stream
+
+With the bind compiled in, ``make test-siso`` passes on seeds 1 and 2 (214
+passed, 0 failed each), and the top-level tests ``esd_random``,
+``esd_high_snr``, ``esd_k40``, ``esd_after_reset`` and ``random`` pass on
+seed 1 with no assertion failing.
+
+Formal proof
+~~~~~~~~~~~~
+
+``make formal-esd`` runs SymbiYosys outside CI on
+``dv/formal/esd/stn_esd_formal.sv``, which holds one ``stn_esd`` at W = 10
+(K = 40) and instances the same checker. The harness resets the unit in
+cycle 0 and allows a reset or a flush in any later cycle. It starts passes
+with any decoder, threshold and ``i_decide``, and sets ``i_read`` only after
+the decoder's first decision pass of the job, as the scheduler does. Each
+stream begins three or more cycles after its start, the forward metrics are
+unconstrained apart from the stored-alpha rule, and the record is read at
+any address up to W + 1. The RAM wrapper is replaced by
+``dv/formal/esd/stn_ram_1p_formal.sv``, a behavioural RAM with the wrapper's
+ports that keeps the words of one segment for each decoder and starts
+unconstrained, so every word holds an arbitrary value until the unit writes
+it. It also asserts the single-port rule and that the unit touches no other
+word. The wrapper's own mapping is tested by ``test-prim``. The sources are
+read with ``--allow-use-before-declare``, because ``stn_esd.sv`` uses
+``wr_word`` ahead of its declaration, which slang otherwise refuses.
+
+The checks are split into three tasks so that each solver sees only the
+logic it needs. All three are bounded model checks from reset with ABC
+``bmc3`` over 44 cycles. A pass at W = 10 needs at least 14 cycles from its
+start to its last word write, so the bound holds three complete passes after
+the reset cycle. That is every way two decided neighbours can arise: both in
+one pass, one of them from an earlier pass on either side, and the first
+decision pass over arbitrary memory, with resets and flushes in between. A
+cover task shows that a trace reaches a later pass accepting a stage next to
+an earlier decision while a decided bit is read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 12 40
+
+   * - Task
+     - Assertions
+     - Depth
+     - Result
+   * - ``decide_bmc``
+     - ``a_accept`` to ``a_counts`` except the two below, and the RAM rules
+     - 44
+     - PASS, 36 min on a loaded machine (22 min of CPU)
+   * - ``vector_bmc``
+     - ``a_vector``
+     - 44
+     - PASS
+   * - ``record_bmc``
+     - ``a_record``, ``a_bit``
+     - 44
+     - PASS
+   * - ``cover``
+     - cover point above, smtbmc with yices
+     - 40
+     - reached
+
+We tried to make the decision group unbounded with ABC ``pdr``. After 16
+minutes it had proved 9 of its 14 outputs and was still working on the rest,
+so the proof stays bounded. Induction was not used, because the stage record
+and the memory words are not tied to the checker's state by any property,
+and an induction step would start from states the unit never reaches.
+
+The proof covers one engine. Engines decide only in their own segments, the
+possible set never looks past a segment edge, and no stage with ``j < 2`` is
+decided. Decided stages of neighbouring segments are therefore at least three
+stages apart, and three inputs set all three register bits, so every state
+reaches every other state over such a gap. A decided bit needs stages ``j``
+and ``j + 1`` of one segment. The property of the whole constituent decoder
+is therefore the property of each segment, which the proof covers at W = 10
+and the simulations at every W of the table.
+
+Decided bits that arrive from the other decoder (DR4) are not an input of
+``stn_esd``. They are covered by the engine and top-level tests above.

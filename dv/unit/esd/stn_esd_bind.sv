@@ -1,0 +1,27 @@
+// Binds the decided-state properties to every stn_esd instance.
+bind stn_esd stn_esd_props u_esd_props (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_flush         (i_flush),
+    .i_start         (i_start),
+    .i_dec           (i_dec),
+    .i_seg_len       (i_seg_len),
+    .i_thresh        (i_thresh),
+    .i_decide        (i_decide),
+    .i_read          (i_read),
+    .i_fwd_valid     (i_fwd_valid),
+    .i_fwd_alpha     (i_fwd_alpha),
+    .o_fwd_write     (o_fwd_write),
+    .o_fwd_alpha     (o_fwd_alpha),
+    .o_fwd_decided   (o_fwd_decided),
+    .o_fwd_accept    (o_fwd_accept),
+    .o_fwd_state     (o_fwd_state),
+    .i_bwd_addr      (i_bwd_addr),
+    .o_bwd_decided   (o_bwd_decided),
+    .o_bwd_state     (o_bwd_state),
+    .i_bit_addr      (i_bit_addr),
+    .o_bit_valid     (o_bit_valid),
+    .o_bit           (o_bit),
+    .o_acc_decided_rd(o_acc_decided_rd),
+    .o_acc_decided_wr(o_acc_decided_wr)
+);
