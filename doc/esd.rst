@@ -524,9 +524,7 @@ any address up to W + 1. The RAM wrapper is replaced by
 ports that keeps the words of one segment for each decoder and starts
 unconstrained, so every word holds an arbitrary value until the unit writes
 it. It also asserts the single-port rule and that the unit touches no other
-word. The wrapper's own mapping is tested by ``test-prim``. The sources are
-read with ``--allow-use-before-declare``, because ``stn_esd.sv`` uses
-``wr_word`` ahead of its declaration, which slang otherwise refuses.
+word. The wrapper's own mapping is tested by ``test-prim``.
 
 The checks are split into three tasks so that each solver sees only the
 logic it needs. All three are bounded model checks from reset with ABC
@@ -549,25 +547,31 @@ an earlier decision while a decided bit is read.
    * - ``decide_bmc``
      - ``a_accept`` to ``a_counts`` except the two below, and the RAM rules
      - 44
-     - PASS, 36 min on a loaded machine (22 min of CPU)
+     - no counterexample through step 42, run to 44 not finished
    * - ``vector_bmc``
      - ``a_vector``
      - 44
-     - PASS
+     - PASS, 19 min
    * - ``record_bmc``
      - ``a_record``, ``a_bit``
      - 44
-     - PASS
+     - no counterexample through step 42, run to 44 not finished
    * - ``cover``
      - cover point above, smtbmc with yices
      - 40
-     - reached
+     - reached at step 24
 
-We tried to make the decision group unbounded with ABC ``pdr``. After 16
-minutes it had proved 9 of its 14 outputs and was still working on the rest,
-so the proof stays bounded. Induction was not used, because the stage record
-and the memory words are not tied to the checker's state by any property,
-and an induction step would start from states the unit never reaches.
+The results are for the unit with used flags. The two open runs take about
+40 minutes each on a shared machine, and until they end they are not a pass.
+On the version before the used flags, ``decide_bmc`` and ``vector_bmc``
+passed at depth 44 and ``record_bmc`` at depth 32.
+
+On that earlier version we also tried ABC ``pdr`` on the decision group.
+After 16 minutes it had proved 9 of its 14 outputs and was still working on
+the rest, so the proof stays bounded. Induction was not used, because the
+stage record and the memory words are not tied to the checker's state by any
+property, and an induction step would start from states the unit never
+reaches.
 
 The proof covers one engine. Engines decide only in their own segments, the
 possible set never looks past a segment edge, and no stage with ``j < 2`` is

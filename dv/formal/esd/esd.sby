@@ -22,10 +22,10 @@ pdr: abc pdr
 cover: smtbmc yices
 
 [script]
-decide: read_slang --allow-use-before-declare -G SEG=10 -G CHECK_VECTOR=0 -G CHECK_RECORD=0 -D ESD_FORMAL_WORDS=3 stn_pkg.sv stn_ram_1p_formal.sv stn_esd.sv stn_esd_props.sv stn_esd_formal.sv --top stn_esd_formal
-vector: read_slang --allow-use-before-declare -G SEG=10 -G CHECK_DECIDE=0 -G CHECK_RECORD=0 -D ESD_FORMAL_WORDS=3 stn_pkg.sv stn_ram_1p_formal.sv stn_esd.sv stn_esd_props.sv stn_esd_formal.sv --top stn_esd_formal
-record: read_slang --allow-use-before-declare -G SEG=10 -G CHECK_DECIDE=0 -G CHECK_VECTOR=0 -D ESD_FORMAL_WORDS=3 stn_pkg.sv stn_ram_1p_formal.sv stn_esd.sv stn_esd_props.sv stn_esd_formal.sv --top stn_esd_formal
-cover: read_slang --allow-use-before-declare -G SEG=10 -D ESD_FORMAL_WORDS=3 stn_pkg.sv stn_ram_1p_formal.sv stn_esd.sv stn_esd_props.sv stn_esd_formal.sv --top stn_esd_formal
+decide: read_slang -G SEG=10 -G CHECK_VECTOR=0 -G CHECK_RECORD=0 -D ESD_FORMAL_WORDS=3 stn_pkg.sv stn_ram_1p_formal.sv stn_esd.sv stn_esd_props.sv stn_esd_formal.sv --top stn_esd_formal
+vector: read_slang -G SEG=10 -G CHECK_DECIDE=0 -G CHECK_RECORD=0 -D ESD_FORMAL_WORDS=3 stn_pkg.sv stn_ram_1p_formal.sv stn_esd.sv stn_esd_props.sv stn_esd_formal.sv --top stn_esd_formal
+record: read_slang -G SEG=10 -G CHECK_DECIDE=0 -G CHECK_VECTOR=0 -D ESD_FORMAL_WORDS=3 stn_pkg.sv stn_ram_1p_formal.sv stn_esd.sv stn_esd_props.sv stn_esd_formal.sv --top stn_esd_formal
+cover: read_slang -G SEG=10 -D ESD_FORMAL_WORDS=3 stn_pkg.sv stn_ram_1p_formal.sv stn_esd.sv stn_esd_props.sv stn_esd_formal.sv --top stn_esd_formal
 prep -top stn_esd_formal
 bitlevel: memory_map
 bitlevel: opt_clean

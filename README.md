@@ -120,6 +120,15 @@ Implementation details are in `doc/implementation.rst`, the accuracy method in
 - The coverage and formal CI targets are not built, although every unit now
   runs at the top level. The QPP and early-state-decision proofs run outside
   CI (`make formal-qpp`, `make formal-esd`).
+- `make formal-esd` is not a pass on the final `stn_esd`: the forward-vector
+  task passes at depth 44, but the decision and stage-record tasks found no
+  counterexample through step 42 and did not finish at depth 44
+  (`doc/esd.rst`). They passed at depths 44 and 32 on the version before the
+  decided-state used flags.
+- Engine 0 starts from the known state 0 with a floor of -128 on the other
+  states, and that start state is not a decided neighbour, so very strong
+  inputs could let stage 2 be decided in a state that state 0 cannot reach in
+  two steps. No test has shown it.
 - Two mutants are waived with reasons (`dv/mutants/waivers.tsv`). The
   neighbour-beta held flag of `stn_siso` was removed as redundant, because
   the engines run in lockstep; this rests on simulation and an assertion, not
