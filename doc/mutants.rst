@@ -529,7 +529,10 @@ first run.
 * M03, because the completion lanes of ``stn_csr`` are now two-port RAMs
   without a mask: killed by the new ``a_whole_word`` assertion.
 * M15, which moved by 37 lines and whose text occurs twice in its file:
-  followed by rank, and waived as before.
+  waived as before. Its line number in the table was moved to the same
+  statement (the reset branch of ``llr_live_r``), because the rank rule reads
+  the committed file, which on a clean checkout no longer holds the text at the
+  old line. Its text and fault are unchanged.
 * M12: killed by the new check of ``tb_stn_qpp.sv`` in 66 s.
 
 The other rows were not run again, and their results are those of the first
