@@ -70,7 +70,8 @@ against the bit-exact model and the mutant runs, and `elab` reads the whole
 design into Yosys and fails on any latch, combinational loop, undriven or
 multiply driven net. CI runs the same through `.ci/run`. Verilator, slang
 and Yosys come with the machine image; `.ci/run` installs the Debian packages
-it needs.
+it needs. `make test` also reads the SG13G2 SRAM models for the RAM wrapper
+test, so `PDK_ROOT` must name the folder that holds `ihp-sg13g2`.
 
 Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 `make esd-study`, `make iter-study`, `make energy`, `make fer-model`,
