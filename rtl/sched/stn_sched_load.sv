@@ -71,26 +71,6 @@ module stn_sched_load
   logic take;
   logic go;
 
-  // A HARQ job also reads its stored soft buffer. A job whose E passes Ncb repeats the walk
-  // and reads back about as many bytes again, which the learned margin refines.
-  function automatic logic [LEFT_W-1:0] harq_estimate(input logic [K_W-1:0] k,
-                                                      input logic [CB_W-1:0] e,
-                                                      input logic [CB_W-1:0] ncb, input logic harq);
-    logic [LEFT_W-1:0] bytes;
-    logic [LEFT_W-1:0] reads;
-    logic [LEFT_W-1:0] single;
-    bytes = LEFT_W'(e);
-    if (harq) begin
-      bytes = bytes + LEFT_W'(ncb);
-    end
-    if (e > ncb) begin
-      bytes = bytes + LEFT_W'(e);
-    end
-    reads  = (bytes >> 3) + LEFT_W'(LOAD_OVERHEAD);
-    single = load_estimate(k, e, ncb);
-    return (reads > single) ? reads : single;
-  endfunction
-
   assign take = i_job_valid && o_job_ready;
 
   // Start when the current decode is no longer than this load from its limit, or at once when
@@ -193,7 +173,7 @@ module stn_sched_load
     if (take) begin
       desc_r <= i_job;
       slot_r <= i_job_slot;
-      base_r <= harq_estimate(i_job.k, i_job.e, i_job.ncb, i_job.harq);
+      base_r <= load_estimate(i_job.k, i_job.e, i_job.ncb, i_job.harq);
     end
     if (i_first_fetch) begin
       stamp_r <= i_now;

@@ -87,13 +87,25 @@ package stn_sched_pkg;
     return padded & ~(K_W + 1)'(SUBBLOCK_COLS - 1);
   endfunction
 
-  // Load cycles: the LLR reads at eight bytes a cycle or the column drain of the walk, which
-  // takes four systematic and eight parity values a cycle
-  function automatic logic [LEFT_W-1:0] load_estimate(
-      input logic [K_W-1:0] k, input logic [CB_W-1:0] e, input logic [CB_W-1:0] ncb);
+  // Load cycles: the reads at eight bytes a cycle or the column drain of the walk, which
+  // takes four systematic and eight parity values a cycle. A HARQ job also reads its stored
+  // soft buffer, and a job whose E passes Ncb reads back about E bytes more for its further
+  // walks, which the learned margin refines.
+  function automatic logic [LEFT_W-1:0] load_estimate(input logic [K_W-1:0] k,
+                                                      input logic [CB_W-1:0] e,
+                                                      input logic [CB_W-1:0] ncb,
+                                                      input logic harq);
+    logic [LEFT_W-1:0] bytes;
     logic [LEFT_W-1:0] reads;
     logic [LEFT_W-1:0] walk;
-    reads = LEFT_W'(e >> 3);
+    bytes = LEFT_W'(e);
+    if (harq) begin
+      bytes = bytes + LEFT_W'(ncb);
+    end
+    if (e > ncb) begin
+      bytes = bytes + LEFT_W'(e);
+    end
+    reads = bytes >> 3;
     walk  = LEFT_W'(kpi_of(k) >> 3) + LEFT_W'(ncb >> 3);
     return ((reads > walk) ? reads : walk) + LEFT_W'(LOAD_OVERHEAD);
   endfunction
