@@ -46,13 +46,15 @@ run_one() {
   mkdir -p "$dir/src" "$dir/build"
   git ls-files -z --cached --others --exclude-standard | tar --null -T - -cf - | tar -xf - -C "$dir/src"
 
-  found=$(OLD="$old" perl -ne 'chomp; s/^\s+|\s+$//g; print "$.\n" if $_ eq $ENV{OLD}' "$dir/src/$file")
+  # Text is compared with its runs of blanks collapsed, so a reformatted line still matches
+  old=$(perl -pe 's/\s+/ /g' <<<"$old" | perl -pe 's/^\s+|\s+$//g')
+  found=$(OLD="$old" perl -ne 'chomp; s/^\s+|\s+$//g; s/\s+/ /g; print "$.\n" if $_ eq $ENV{OLD}' "$dir/src/$file")
   # Text that occurs several times is followed by its rank among the occurrences in the
   # committed file, if that file still holds it at the row's line
   committed=$(git show "HEAD:$file" 2>/dev/null |
-    OLD="$old" perl -ne 'chomp; s/^\s+|\s+$//g; print "$.\n" if $_ eq $ENV{OLD}')
+    OLD="$old" perl -ne 'chomp; s/^\s+|\s+$//g; s/\s+/ /g; print "$.\n" if $_ eq $ENV{OLD}')
   rank=$(grep -nx "$line" <<<"$committed" | cut -d: -f1)
-  if [[ $(sed -n "${line}p" "$dir/src/$file" | perl -pe 's/^\s+|\s+$//g') == "$old" ]]; then
+  if [[ $(sed -n "${line}p" "$dir/src/$file" | perl -pe 's/^\s+|\s+$//g; s/\s+/ /g') == "$old" ]]; then
     detail=""
   elif [[ $(wc -w <<<"$found") -eq 1 ]]; then
     detail="moved to line $found"

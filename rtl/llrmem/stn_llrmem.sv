@@ -59,20 +59,20 @@ module stn_llrmem
   logic [LANES-1:0] ld2_en;
 
   // Nothing is accepted while the reset is asserted
-  assign rd_en   = i_rst_n && i_rd_valid;
-  assign wr_en   = i_rst_n && i_wr_valid;
+  assign rd_en = i_rst_n && i_rd_valid;
+  assign wr_en = i_rst_n && i_wr_valid;
   assign tail_en = i_rst_n && i_tail_valid;
-  assign ld1_en  = i_rst_n ? i_ld1_valid : '0;
-  assign ld2_en  = i_rst_n ? i_ld2_valid : '0;
+  assign ld1_en = i_rst_n ? i_ld1_valid : '0;
+  assign ld2_en = i_rst_n ? i_ld2_valid : '0;
 
   // The first half-iteration of a job takes every extrinsic field as zero, so it reads none
   assign extr_rd_en = rd_en && i_rd_extrinsic;
 
   // LLR SETS
-  logic [SETS-1:0][LANES-1:0][WORD1_W-1:0] word1_rdata;
-  logic [SETS-1:0][LANES-1:0][   CH_W-1:0] word2_rdata;
-  logic [SETS-1:0][2*LANES-1:0]            llr_rd_en;
-  logic [SETS-1:0][2*LANES-1:0]            llr_wr_en;
+  logic [SETS-1:0][  LANES-1:0][WORD1_W-1:0] word1_rdata;
+  logic [SETS-1:0][  LANES-1:0][   CH_W-1:0] word2_rdata;
+  logic [SETS-1:0][2*LANES-1:0]              llr_rd_en;
+  logic [SETS-1:0][2*LANES-1:0]              llr_wr_en;
 
   for (genvar s = 0; s < SETS; s++) begin : g_set
     for (genvar b = 0; b < LANES; b++) begin : g_bank
@@ -106,8 +106,8 @@ module stn_llrmem
       );
 
       // Parity-2 is read by the second decoder only
-      assign word2_rd   = rd_en && i_rd_interleave && i_dec_set == 1'(s);
-      assign word2_wr   = ld2_en[b] && i_load_set == 1'(s);
+      assign word2_rd = rd_en && i_rd_interleave && i_dec_set == 1'(s);
+      assign word2_wr = ld2_en[b] && i_load_set == 1'(s);
       assign word2_addr = word2_wr ? i_ld2_row[b] : i_rd_row_nat;
       assign llr_rd_en[s][LANES+b] = word2_rd;
       assign llr_wr_en[s][LANES+b] = word2_wr;

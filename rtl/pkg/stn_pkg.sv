@@ -114,16 +114,16 @@ package stn_pkg;
   } dec_mode_e;
 
   typedef enum logic [7:0] {
-    STATUS_OK           = 8'h00,
-    STATUS_PARAM        = 8'h01,
-    STATUS_QPP          = 8'h02,
-    STATUS_COLLISION    = 8'h03,
-    STATUS_AXI_LLR_RD   = 8'h10,
-    STATUS_AXI_SB_RD    = 8'h11,
-    STATUS_AXI_SB_WR    = 8'h12,
-    STATUS_AXI_DEC_WR   = 8'h13,
-    STATUS_AXI_ENC_RD   = 8'h14,
-    STATUS_AXI_ENC_WR   = 8'h15
+    STATUS_OK         = 8'h00,
+    STATUS_PARAM      = 8'h01,
+    STATUS_QPP        = 8'h02,
+    STATUS_COLLISION  = 8'h03,
+    STATUS_AXI_LLR_RD = 8'h10,
+    STATUS_AXI_SB_RD  = 8'h11,
+    STATUS_AXI_SB_WR  = 8'h12,
+    STATUS_AXI_DEC_WR = 8'h13,
+    STATUS_AXI_ENC_RD = 8'h14,
+    STATUS_AXI_ENC_WR = 8'h15
   } status_e;
 
   typedef enum logic [1:0] {
@@ -192,52 +192,52 @@ package stn_pkg;
 
   // PARSED DESCRIPTOR
   typedef struct packed {
-    logic [31:0]         tag;
-    logic [31:0]         out_addr;
-    logic [31:0]         sb_out_addr;
-    logic [31:0]         sb_in_addr;
-    logic [31:0]         llr_addr;
-    logic [ITER_W-1:0]   esd_start;
+    logic [31:0]             tag;
+    logic [31:0]             out_addr;
+    logic [31:0]             sb_out_addr;
+    logic [31:0]             sb_in_addr;
+    logic [31:0]             llr_addr;
+    logic [ITER_W-1:0]       esd_start;
     logic [ESD_THRESH_W-1:0] esd_threshold;
-    logic [CRC_MAX-1:0]  crc_poly;
-    logic [CB_W-1:0]     ncb;
-    logic [CB_W-1:0]     e;
-    logic [QPP_F_W-1:0]  f2;
-    logic [QPP_F_W-1:0]  f1;
-    logic [K_W-1:0]      f;
-    logic [K_W-1:0]      k;
-    logic [1:0]          rv;
-    logic [CRC_LEN_W-1:0] crc_len;
-    logic [SCALE_W-1:0]  ext_scale;
-    logic [SIGN_W-1:0]   sign_count;
-    logic [ITER_W-1:0]   iter_limit;
-    logic                esd_en;
-    logic                crc_stop;
-    dec_mode_e           mode;
-    logic                sb_write;
-    logic                harq;
-    logic                irq;
-    job_type_e           job_type;
+    logic [CRC_MAX-1:0]      crc_poly;
+    logic [CB_W-1:0]         ncb;
+    logic [CB_W-1:0]         e;
+    logic [QPP_F_W-1:0]      f2;
+    logic [QPP_F_W-1:0]      f1;
+    logic [K_W-1:0]          f;
+    logic [K_W-1:0]          k;
+    logic [1:0]              rv;
+    logic [CRC_LEN_W-1:0]    crc_len;
+    logic [SCALE_W-1:0]      ext_scale;
+    logic [SIGN_W-1:0]       sign_count;
+    logic [ITER_W-1:0]       iter_limit;
+    logic                    esd_en;
+    logic                    crc_stop;
+    dec_mode_e               mode;
+    logic                    sb_write;
+    logic                    harq;
+    logic                    irq;
+    job_type_e               job_type;
   } desc_t;
 
   // JOB REPORT FROM THE PIPELINE TO THE COMPLETION QUEUE
   typedef struct packed {
     logic [ACC_COUNTERS-1:0][ACC_W-1:0] access;
-    logic [31:0]         cycles;
-    logic [31:0]         tag;
-    logic [HALF_W-1:0]   half_iters;
-    logic                halt;  // dispatch halts after this job
-    logic                sb_invalid;
-    crc_result_e         crc;
-    stop_reason_e        stop;
-    status_e             status;
-    logic                irq;
+    logic [31:0]                                cycles;
+    logic [31:0]                                tag;
+    logic [HALF_W-1:0]                          half_iters;
+    logic                                       halt;        // dispatch halts after this job
+    logic                                       sb_invalid;
+    crc_result_e                                crc;
+    stop_reason_e                               stop;
+    status_e                                    status;
+    logic                                       irq;
   } cmpl_t;
 
   // STAGE INPUT OF A SISO ENGINE
   typedef struct packed {
-    logic                decided;  // decided flag of the extrinsic word
-    logic                hard;  // previous half-iteration's decision
+    logic                    decided;     // decided flag of the extrinsic word
+    logic                    hard;        // previous half-iteration's decision
     logic signed [EXT_W-1:0] apriori;
     logic signed [CH_W-1:0]  parity;
     logic signed [CH_W-1:0]  systematic;
@@ -245,16 +245,16 @@ package stn_pkg;
 
   // STAGE OUTPUT OF A SISO ENGINE
   typedef struct packed {
-    logic                changed;  // hard decision differs from the previous one
-    logic                decided;
-    logic                hard;
+    logic                    changed;    // hard decision differs from the previous one
+    logic                    decided;
+    logic                    hard;
     logic signed [EXT_W-1:0] extrinsic;
   } siso_out_t;
 
   // EXTRINSIC MEMORY WORD
   typedef struct packed {
-    logic                decided;
-    logic                hard;
+    logic                    decided;
+    logic                    hard;
     logic signed [EXT_W-1:0] extrinsic;
   } extr_word_t;
 

@@ -210,21 +210,21 @@ module stn_sched_load
       (state_r == LOAD_WAIT || state_r == LOAD_RUN || state_r == LOAD_FAIL);
 
   always_comb begin
-    o_loaded_job.k          = desc_r.k;
-    o_loaded_job.f          = desc_r.f;
-    o_loaded_job.f1         = desc_r.f1;
-    o_loaded_job.f2         = desc_r.f2;
-    o_loaded_job.mode       = desc_r.mode;
-    o_loaded_job.ext_scale  = desc_r.ext_scale;
-    o_loaded_job.crc_stop   = desc_r.crc_stop;
-    o_loaded_job.crc_len    = desc_r.crc_len;
-    o_loaded_job.crc_poly   = desc_r.crc_poly;
-    o_loaded_job.sign_count = desc_r.sign_count;
-    o_loaded_job.iter_limit = desc_r.iter_limit;
-    o_loaded_job.esd_en     = desc_r.esd_en;
-    o_loaded_job.esd_start  = desc_r.esd_start;
+    o_loaded_job.k             = desc_r.k;
+    o_loaded_job.f             = desc_r.f;
+    o_loaded_job.f1            = desc_r.f1;
+    o_loaded_job.f2            = desc_r.f2;
+    o_loaded_job.mode          = desc_r.mode;
+    o_loaded_job.ext_scale     = desc_r.ext_scale;
+    o_loaded_job.crc_stop      = desc_r.crc_stop;
+    o_loaded_job.crc_len       = desc_r.crc_len;
+    o_loaded_job.crc_poly      = desc_r.crc_poly;
+    o_loaded_job.sign_count    = desc_r.sign_count;
+    o_loaded_job.iter_limit    = desc_r.iter_limit;
+    o_loaded_job.esd_en        = desc_r.esd_en;
+    o_loaded_job.esd_start     = desc_r.esd_start;
     o_loaded_job.esd_threshold = desc_r.esd_threshold;
-    o_loaded_job.out_addr   = desc_r.out_addr;
+    o_loaded_job.out_addr      = desc_r.out_addr;
   end
 
   // ASSERTIONS

@@ -22,21 +22,21 @@ package stn_sched_pkg;
 
   // Decoder parameters of a loaded job
   typedef struct packed {
-    logic [K_W-1:0]       k;
-    logic [K_W-1:0]       f;
-    logic [QPP_F_W-1:0]   f1;
-    logic [QPP_F_W-1:0]   f2;
-    dec_mode_e            mode;
-    logic [SCALE_W-1:0]   ext_scale;
-    logic                 crc_stop;
-    logic [CRC_LEN_W-1:0] crc_len;
-    logic [CRC_MAX-1:0]   crc_poly;
-    logic [SIGN_W-1:0]    sign_count;
-    logic [ITER_W-1:0]    iter_limit;
-    logic                 esd_en;
-    logic [ITER_W-1:0]    esd_start;
+    logic [K_W-1:0]          k;
+    logic [K_W-1:0]          f;
+    logic [QPP_F_W-1:0]      f1;
+    logic [QPP_F_W-1:0]      f2;
+    dec_mode_e               mode;
+    logic [SCALE_W-1:0]      ext_scale;
+    logic                    crc_stop;
+    logic [CRC_LEN_W-1:0]    crc_len;
+    logic [CRC_MAX-1:0]      crc_poly;
+    logic [SIGN_W-1:0]       sign_count;
+    logic [ITER_W-1:0]       iter_limit;
+    logic                    esd_en;
+    logic [ITER_W-1:0]       esd_start;
     logic [ESD_THRESH_W-1:0] esd_threshold;
-    logic [31:0]          out_addr;
+    logic [31:0]             out_addr;
   } dec_job_t;
 
   // A decoded job on its way to the output stage
@@ -65,19 +65,19 @@ package stn_sched_pkg;
 
   // RAM wrapper enables of one cycle, one bit per wrapper, for the access counters
   typedef struct packed {
-    logic [2*LANES-1:0] llr_rd;  // word 1 of banks 0..3, then word 2, either set
+    logic [2*LANES-1:0] llr_rd;       // word 1 of banks 0..3, then word 2, either set
     logic [2*LANES-1:0] llr_wr;
-    logic [2*LANES-1:0] extr_rd;  // even and odd half of each extrinsic bank
+    logic [2*LANES-1:0] extr_rd;      // even and odd half of each extrinsic bank
     logic [2*LANES-1:0] extr_wr;
-    logic [LANES-1:0]   metric_rd;  // one forward-metric array per engine
+    logic [LANES-1:0]   metric_rd;    // one forward-metric array per engine
     logic [LANES-1:0]   metric_wr;
     logic [LANES-1:0]   decided_rd;
     logic [LANES-1:0]   decided_wr;
     logic [LANES-1:0]   boundary_rd;
     logic [LANES-1:0]   boundary_wr;
-    logic [LANES-1:0]   hard_wr;  // bank of the hard-decision buffer being written
-    logic               sweep_rd;  // CRC sweep
-    logic               out_rd;  // decoded-bit read-out
+    logic [LANES-1:0]   hard_wr;      // bank of the hard-decision buffer being written
+    logic               sweep_rd;     // CRC sweep
+    logic               out_rd;       // decoded-bit read-out
   } acc_events_t;
 
   // Positions of the sub-block interleaver, 32 ceil((K + 4) / 32)
@@ -93,8 +93,7 @@ package stn_sched_pkg;
   // walks, which the learned margin refines.
   function automatic logic [LEFT_W-1:0] load_estimate(input logic [K_W-1:0] k,
                                                       input logic [CB_W-1:0] e,
-                                                      input logic [CB_W-1:0] ncb,
-                                                      input logic harq);
+                                                      input logic [CB_W-1:0] ncb, input logic harq);
     logic [LEFT_W-1:0] bytes;
     logic [LEFT_W-1:0] reads;
     logic [LEFT_W-1:0] walk;

@@ -2,59 +2,59 @@
 module stn_stop
   import stn_pkg::*;
 (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // HARD-DECISION WRITES
-  input  logic                          i_hd_valid,
-  input  logic                          i_hd_buf,
-  input  logic [ROW_W-1:0]              i_hd_row,
-  input  logic [LANES-1:0][BANK_W-1:0]  i_hd_bank,
-  input  logic [LANES-1:0]              i_hd_bit,
-  input  logic [LANES-1:0]              i_hd_changed,
+    // HARD-DECISION WRITES
+    input logic                         i_hd_valid,
+    input logic                         i_hd_buf,
+    input logic [ROW_W-1:0]             i_hd_row,
+    input logic [LANES-1:0][BANK_W-1:0] i_hd_bank,
+    input logic [LANES-1:0]             i_hd_bit,
+    input logic [LANES-1:0]             i_hd_changed,
 
-  // OWNERSHIP
-  output logic [1:0]                    o_buf_free,
-  input  logic                          i_alloc,
-  input  logic                          i_alloc_buf,
-  input  logic                          i_abort_done,
-  input  logic                          i_abort_buf,
+    // OWNERSHIP
+    output logic [1:0] o_buf_free,
+    input  logic       i_alloc,
+    input  logic       i_alloc_buf,
+    input  logic       i_abort_done,
+    input  logic       i_abort_buf,
 
-  // END OF A HALF-ITERATION AND THE JOB'S RULES
-  input  logic                          i_hi_done,
-  input  logic                          i_hi_buf,
-  input  logic [HALF_W-1:0]             i_hi_h,
-  input  logic [K_W-1:0]                i_k,
-  input  logic [K_W-1:0]                i_f,
-  input  logic [CRC_LEN_W-1:0]          i_crc_len,
-  input  logic [CRC_MAX-1:0]            i_crc_poly,
-  input  logic                          i_crc_stop,
-  input  logic [SIGN_W-1:0]             i_sign_count,
-  input  logic [ITER_W-1:0]             i_iter_limit,
+    // END OF A HALF-ITERATION AND THE JOB'S RULES
+    input logic                 i_hi_done,
+    input logic                 i_hi_buf,
+    input logic [   HALF_W-1:0] i_hi_h,
+    input logic [      K_W-1:0] i_k,
+    input logic [      K_W-1:0] i_f,
+    input logic [CRC_LEN_W-1:0] i_crc_len,
+    input logic [  CRC_MAX-1:0] i_crc_poly,
+    input logic                 i_crc_stop,
+    input logic [   SIGN_W-1:0] i_sign_count,
+    input logic [   ITER_W-1:0] i_iter_limit,
 
-  // VERDICTS, ONE PER HALF-ITERATION IN ORDER
-  output logic                          o_verdict_valid,
-  output logic [HALF_W-1:0]             o_verdict_h,
-  output logic                          o_verdict_buf,
-  output stop_reason_e                  o_verdict_stop,
-  output crc_result_e                   o_verdict_crc,
-  output logic                          o_sign_due,  // the half-iteration now done ends by sign
+    // VERDICTS, ONE PER HALF-ITERATION IN ORDER
+    output logic                      o_verdict_valid,
+    output logic         [HALF_W-1:0] o_verdict_h,
+    output logic                      o_verdict_buf,
+    output stop_reason_e              o_verdict_stop,
+    output crc_result_e               o_verdict_crc,
+    output logic                      o_sign_due,       // the half-iteration now done ends by sign
 
-  // DECODED-BIT OUTPUT
-  input  logic                          i_out_start,
-  input  logic                          i_out_buf,
-  input  logic [K_W-1:0]                i_out_k,
-  input  logic [K_W-1:0]                i_out_f,
-  output logic                          o_out_valid,
-  input  logic                          i_out_ready,
-  output logic [AXI_DATA_W-1:0]         o_out_data,
-  output logic                          o_out_last,
-  output logic                          o_out_done,
+    // DECODED-BIT OUTPUT
+    input  logic                  i_out_start,
+    input  logic                  i_out_buf,
+    input  logic [       K_W-1:0] i_out_k,
+    input  logic [       K_W-1:0] i_out_f,
+    output logic                  o_out_valid,
+    input  logic                  i_out_ready,
+    output logic [AXI_DATA_W-1:0] o_out_data,
+    output logic                  o_out_last,
+    output logic                  o_out_done,
 
-  // WRAPPER ENABLES FOR THE ACCESS COUNTERS
-  output logic [LANES-1:0]              o_acc_hard_wr,
-  output logic                          o_acc_sweep_rd,
-  output logic                          o_acc_out_rd
+    // WRAPPER ENABLES FOR THE ACCESS COUNTERS
+    output logic [LANES-1:0] o_acc_hard_wr,
+    output logic             o_acc_sweep_rd,
+    output logic             o_acc_out_rd
 );
 
   localparam int unsigned WORD_BITS = 32;
@@ -162,78 +162,78 @@ module stn_stop
   logic out_last_taken;
 
   stn_stop_reader #(
-    .WORD_BITS(WORD_BITS),
-    .WORDS    (WORDS)
+      .WORD_BITS(WORD_BITS),
+      .WORDS    (WORDS)
   ) u_sweep_reader (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_start      (sweep_start),
-    .i_k          (head.k),
-    .i_f          (head.f),
-    .o_busy       (sweep_busy),
-    .o_rd         (sweep_rd),
-    .o_rd_bank    (sweep_rd_bank),
-    .o_rd_word    (sweep_rd_word),
-    .i_rdata      (sweep_rdata),
-    .o_chunk_valid(sweep_chunk_valid),
-    .i_chunk_ready(sweep_chunk_ready),
-    .o_chunk_data (sweep_chunk_data),
-    .o_chunk_count(sweep_chunk_count),
-    .o_chunk_last (sweep_chunk_last)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (sweep_start),
+      .i_k          (head.k),
+      .i_f          (head.f),
+      .o_busy       (sweep_busy),
+      .o_rd         (sweep_rd),
+      .o_rd_bank    (sweep_rd_bank),
+      .o_rd_word    (sweep_rd_word),
+      .i_rdata      (sweep_rdata),
+      .o_chunk_valid(sweep_chunk_valid),
+      .i_chunk_ready(sweep_chunk_ready),
+      .o_chunk_data (sweep_chunk_data),
+      .o_chunk_count(sweep_chunk_count),
+      .o_chunk_last (sweep_chunk_last)
   );
 
   stn_stop_crc #(
-    .CHUNK_BITS(WORD_BITS)
+      .CHUNK_BITS(WORD_BITS)
   ) u_crc (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_start      (sweep_start),
-    .i_len        (head.crc_len),
-    .i_poly       (head.crc_poly),
-    .i_chunk_valid(sweep_chunk_valid),
-    .o_chunk_ready(sweep_chunk_ready),
-    .i_chunk_data (sweep_chunk_data),
-    .i_chunk_count(sweep_chunk_count),
-    .i_chunk_last (sweep_chunk_last),
-    .o_done       (crc_done),
-    .o_pass       (crc_pass)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (sweep_start),
+      .i_len        (head.crc_len),
+      .i_poly       (head.crc_poly),
+      .i_chunk_valid(sweep_chunk_valid),
+      .o_chunk_ready(sweep_chunk_ready),
+      .i_chunk_data (sweep_chunk_data),
+      .i_chunk_count(sweep_chunk_count),
+      .i_chunk_last (sweep_chunk_last),
+      .o_done       (crc_done),
+      .o_pass       (crc_pass)
   );
 
   stn_stop_reader #(
-    .WORD_BITS(WORD_BITS),
-    .WORDS    (WORDS)
+      .WORD_BITS(WORD_BITS),
+      .WORDS    (WORDS)
   ) u_out_reader (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_start      (i_out_start),
-    .i_k          (i_out_k),
-    .i_f          (i_out_f),
-    .o_busy       (out_busy),
-    .o_rd         (out_rd),
-    .o_rd_bank    (out_rd_bank),
-    .o_rd_word    (out_rd_word),
-    .i_rdata      (out_rdata),
-    .o_chunk_valid(out_chunk_valid),
-    .i_chunk_ready(out_chunk_ready),
-    .o_chunk_data (out_chunk_data),
-    .o_chunk_count(out_chunk_count),
-    .o_chunk_last (out_chunk_last)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (i_out_start),
+      .i_k          (i_out_k),
+      .i_f          (i_out_f),
+      .o_busy       (out_busy),
+      .o_rd         (out_rd),
+      .o_rd_bank    (out_rd_bank),
+      .o_rd_word    (out_rd_word),
+      .i_rdata      (out_rdata),
+      .o_chunk_valid(out_chunk_valid),
+      .i_chunk_ready(out_chunk_ready),
+      .o_chunk_data (out_chunk_data),
+      .o_chunk_count(out_chunk_count),
+      .o_chunk_last (out_chunk_last)
   );
 
   stn_stop_packer #(
-    .CHUNK_BITS(WORD_BITS)
+      .CHUNK_BITS(WORD_BITS)
   ) u_packer (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_chunk_valid(out_chunk_valid),
-    .o_chunk_ready(out_chunk_ready),
-    .i_chunk_data (out_chunk_data),
-    .i_chunk_count(out_chunk_count),
-    .i_chunk_last (out_chunk_last),
-    .o_beat_valid (o_out_valid),
-    .i_beat_ready (i_out_ready),
-    .o_beat_data  (o_out_data),
-    .o_beat_last  (o_out_last)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_chunk_valid(out_chunk_valid),
+      .o_chunk_ready(out_chunk_ready),
+      .i_chunk_data (out_chunk_data),
+      .i_chunk_count(out_chunk_count),
+      .i_chunk_last (out_chunk_last),
+      .o_beat_valid (o_out_valid),
+      .i_beat_ready (i_out_ready),
+      .o_beat_data  (o_out_data),
+      .o_beat_last  (o_out_last)
   );
 
   assign out_last_taken = o_out_valid && i_out_ready && o_out_last;
@@ -269,21 +269,20 @@ module stn_stop
       assign wr_en[b][bank] = wr;
       assign sweep_rd_en[b][bank] = sweep_hit;
       assign out_rd_en[b][bank] = out_hit;
-      assign addr = wr ? WORD_W'(hd_row_r >> OFFSET_W)
-                  : sweep_here ? sweep_rd_word : out_rd_word;
+      assign addr = wr ? WORD_W'(hd_row_r >> OFFSET_W) : sweep_here ? sweep_rd_word : out_rd_word;
       assign wmask = WORD_BITS'(1) << hd_row_r[OFFSET_W-1:0];
 
       stn_ram_1p #(
-        .DEPTH(WORDS),
-        .WIDTH(WORD_BITS)
+          .DEPTH(WORDS),
+          .WIDTH(WORD_BITS)
       ) u_ram (
-        .i_clk  (i_clk),
-        .i_rd   (rd),
-        .i_wr   (wr),
-        .i_addr (addr),
-        .i_wdata({WORD_BITS{bank_bit_r[bank]}}),
-        .i_wmask(wmask),
-        .o_rdata(rdata[b][bank])
+          .i_clk  (i_clk),
+          .i_rd   (rd),
+          .i_wr   (wr),
+          .i_addr (addr),
+          .i_wdata({WORD_BITS{bank_bit_r[bank]}}),
+          .i_wmask(wmask),
+          .o_rdata(rdata[b][bank])
       );
     end
   end
@@ -302,12 +301,12 @@ module stn_stop
   end
 
   assign sweep_rdata = rdata[sweep_buf_r][sweep_bank_r];
-  assign out_rdata   = rdata[out_buf_r][out_bank_r];
+  assign out_rdata = rdata[out_buf_r][out_bank_r];
 
   // One buffer is written at a time, so the banks of both buffers share a strobe
-  assign o_acc_hard_wr  = wr_en[0] | wr_en[1];
+  assign o_acc_hard_wr = wr_en[0] | wr_en[1];
   assign o_acc_sweep_rd = |sweep_rd_en;
-  assign o_acc_out_rd   = |out_rd_en;
+  assign o_acc_out_rd = |out_rd_en;
 
   // ---------------------------------------------------------------
   // SWEEP QUEUE AND VERDICTS
@@ -325,8 +324,7 @@ module stn_stop
   assign head_even = !head.h[0];
 
   // A head without CRC gets its verdict at once, otherwise after its sweep
-  assign sweep_start = queue_valid_r[0] && !sweep_active_r && !sweep_busy
-                    && (head.crc_len != '0);
+  assign sweep_start = queue_valid_r[0] && !sweep_active_r && !sweep_busy && (head.crc_len != '0);
   assign verdict = queue_valid_r[0] && ((head.crc_len == '0 && !sweep_active_r) || crc_done);
   assign verdict_pass = (head.crc_len != '0) && crc_pass;
 
@@ -487,15 +485,15 @@ module stn_stop
 
   function automatic pending_t hi_entry(input logic buffer);
     pending_t entry;
-    entry.buffer     = buffer;
-    entry.h          = i_hi_h;
+    entry.buffer = buffer;
+    entry.h = i_hi_h;
     entry.changed    = changed_r[buffer] || (i_hd_valid && i_hd_buf == buffer && (|i_hd_changed))
                     || (i_hi_h == HALF_W'(1));
-    entry.k          = i_k;
-    entry.f          = i_f;
-    entry.crc_len    = i_crc_len;
-    entry.crc_poly   = i_crc_poly;
-    entry.crc_stop   = i_crc_stop;
+    entry.k = i_k;
+    entry.f = i_f;
+    entry.crc_len = i_crc_len;
+    entry.crc_poly = i_crc_poly;
+    entry.crc_stop = i_crc_stop;
     entry.sign_count = i_sign_count;
     entry.iter_limit = i_iter_limit;
     return entry;

@@ -2,23 +2,23 @@
 module stn_stop_crc
   import stn_pkg::*;
 #(
-  parameter int unsigned CHUNK_BITS = 32
+    parameter int unsigned CHUNK_BITS = 32
 ) (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic                          i_start,
-  input  logic [CRC_LEN_W-1:0]          i_len,
-  input  logic [CRC_MAX-1:0]            i_poly,
+    input logic                 i_start,
+    input logic [CRC_LEN_W-1:0] i_len,
+    input logic [  CRC_MAX-1:0] i_poly,
 
-  input  logic                          i_chunk_valid,
-  output logic                          o_chunk_ready,
-  input  logic [CHUNK_BITS-1:0]         i_chunk_data,
-  input  logic [$clog2(CHUNK_BITS):0]   i_chunk_count,
-  input  logic                          i_chunk_last,
+    input  logic                        i_chunk_valid,
+    output logic                        o_chunk_ready,
+    input  logic [      CHUNK_BITS-1:0] i_chunk_data,
+    input  logic [$clog2(CHUNK_BITS):0] i_chunk_count,
+    input  logic                        i_chunk_last,
 
-  output logic                          o_done,
-  output logic                          o_pass
+    output logic o_done,
+    output logic o_pass
 );
 
   localparam int unsigned STEP_BITS = 8;
@@ -47,7 +47,7 @@ module stn_stop_crc
   always_comb begin
     logic feedback;
     feedback = 1'b0;
-    crc_nxt = crc_r;
+    crc_nxt  = crc_r;
     for (int unsigned bit_index = 0; bit_index < STEP_BITS; bit_index++) begin
       if (COUNT_W'(bit_index) < step_count) begin
         feedback = data_r[bit_index] ^ crc_nxt[CRC_MAX-1];

@@ -2,21 +2,21 @@
 module stn_stop_packer
   import stn_pkg::*;
 #(
-  parameter int unsigned CHUNK_BITS = 32
+    parameter int unsigned CHUNK_BITS = 32
 ) (
-  input  logic                          i_clk,
-  input  logic                          i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic                          i_chunk_valid,
-  output logic                          o_chunk_ready,
-  input  logic [CHUNK_BITS-1:0]         i_chunk_data,
-  input  logic [$clog2(CHUNK_BITS):0]   i_chunk_count,
-  input  logic                          i_chunk_last,
+    input  logic                        i_chunk_valid,
+    output logic                        o_chunk_ready,
+    input  logic [      CHUNK_BITS-1:0] i_chunk_data,
+    input  logic [$clog2(CHUNK_BITS):0] i_chunk_count,
+    input  logic                        i_chunk_last,
 
-  output logic                          o_beat_valid,
-  input  logic                          i_beat_ready,
-  output logic [AXI_DATA_W-1:0]         o_beat_data,
-  output logic                          o_beat_last
+    output logic                  o_beat_valid,
+    input  logic                  i_beat_ready,
+    output logic [AXI_DATA_W-1:0] o_beat_data,
+    output logic                  o_beat_last
 );
 
   localparam int unsigned ACC_BITS = AXI_DATA_W + CHUNK_BITS;
@@ -99,8 +99,11 @@ module stn_stop_packer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && emit));
 
   a_beat_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !$past(o_beat_valid && !i_beat_ready) || (o_beat_valid && o_beat_data == $past(o_beat_data)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      o_beat_valid && !i_beat_ready
+  ) || (o_beat_valid && o_beat_data == $past(
+      o_beat_data
+  )));
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= ACC_BITS);

@@ -2,29 +2,29 @@
 module stn_stop_reader
   import stn_pkg::*;
 #(
-  parameter int unsigned WORD_BITS = 32,
-  parameter int unsigned WORDS = SEG_MAX / WORD_BITS
+    parameter int unsigned WORD_BITS = 32,
+    parameter int unsigned WORDS = SEG_MAX / WORD_BITS
 ) (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic                         i_start,
-  input  logic [K_W-1:0]               i_k,
-  input  logic [K_W-1:0]               i_f,
-  output logic                         o_busy,
+    input  logic           i_start,
+    input  logic [K_W-1:0] i_k,
+    input  logic [K_W-1:0] i_f,
+    output logic           o_busy,
 
-  // BUFFER READ PORT
-  output logic                         o_rd,
-  output logic [BANK_W-1:0]            o_rd_bank,
-  output logic [$clog2(WORDS)-1:0]     o_rd_word,
-  input  logic [WORD_BITS-1:0]         i_rdata,
+    // BUFFER READ PORT
+    output logic                     o_rd,
+    output logic [       BANK_W-1:0] o_rd_bank,
+    output logic [$clog2(WORDS)-1:0] o_rd_word,
+    input  logic [    WORD_BITS-1:0] i_rdata,
 
-  // CHUNKS OF CONSECUTIVE BITS, LOWEST POSITION IN BIT 0
-  output logic                         o_chunk_valid,
-  input  logic                         i_chunk_ready,
-  output logic [WORD_BITS-1:0]         o_chunk_data,
-  output logic [$clog2(WORD_BITS):0]   o_chunk_count,
-  output logic                         o_chunk_last
+    // CHUNKS OF CONSECUTIVE BITS, LOWEST POSITION IN BIT 0
+    output logic                       o_chunk_valid,
+    input  logic                       i_chunk_ready,
+    output logic [      WORD_BITS-1:0] o_chunk_data,
+    output logic [$clog2(WORD_BITS):0] o_chunk_count,
+    output logic                       o_chunk_last
 );
 
   localparam int unsigned WORD_W = $clog2(WORDS);
@@ -185,18 +185,18 @@ module stn_stop_reader
                    : ((WORD_BITS'(1) << chunk_count) - 1'b1);
 
   stn_fifo #(
-    .WIDTH(CHUNK_W),
-    .DEPTH(FIFO_DEPTH)
+      .WIDTH(CHUNK_W),
+      .DEPTH(FIFO_DEPTH)
   ) u_chunks (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_push_valid(inflight_r),
-    .o_push_ready(fifo_push_ready),
-    .i_push_data ({inflight_last_r, chunk_count, shifted & keep_mask}),
-    .o_pop_valid (o_chunk_valid),
-    .i_pop_ready (i_chunk_ready),
-    .o_pop_data  (fifo_out),
-    .o_count     (fifo_count)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(inflight_r),
+      .o_push_ready(fifo_push_ready),
+      .i_push_data ({inflight_last_r, chunk_count, shifted & keep_mask}),
+      .o_pop_valid (o_chunk_valid),
+      .i_pop_ready (i_chunk_ready),
+      .o_pop_data  (fifo_out),
+      .o_count     (fifo_count)
   );
 
   assign {o_chunk_last, o_chunk_count, o_chunk_data} = fifo_out;

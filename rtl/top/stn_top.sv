@@ -4,7 +4,7 @@ module stn_top
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_test_mode,  // every clock gate open for scan
+    input logic i_test_mode, // every clock gate open for scan
 
     // AXI4-LITE SUBORDINATE
     input  logic                   i_axil_awvalid,
