@@ -13,7 +13,7 @@ SYN_LIST = $(shell awk '$$1 == "-f" { while ((getline line < $$2) > 0) print lin
 SYN_RTL_stn_top := $(call SYN_LIST,rtl/top/stn_top.f)
 SYN_RTL_stn_siso := rtl/pkg/stn_pkg.sv $(call SYN_LIST,rtl/prim/prim.f rtl/esd/esd.f rtl/siso/siso.f)
 
-.PHONY: synth timing-siso timing pnr-siso pnr syn-pdk
+.PHONY: synth timing-siso timing pnr syn-pdk
 
 syn-pdk:
 	@test -n "$(PDK_ROOT)" && test -d "$(PDK_ROOT)/ihp-sg13g2" || \
@@ -58,12 +58,12 @@ PNR_FLOW = cd $(PNR_BUILD)/$(1) && \
 	  run RUN_SCRIPT=$(abspath syn/orfs/corners.tcl) > corners.log 2>&1 && \
 	cat reports/ihp-sg13g2/$(1)/base/corners.txt
 
-pnr-siso: | syn-pdk
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
-	@mkdir -p $(PNR_BUILD)/stn_siso
-	$(call PNR_FLOW,stn_siso)
+# One unit a run, chosen by UNIT
+PNR_UNITS := stn_siso stn_llrmem stn_dma stn_stop stn_csr stn_ratedm stn_sched stn_qpp stn_enc
+UNIT ?= stn_siso
 
 pnr: | syn-pdk
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
-	@mkdir -p $(PNR_BUILD)/stn_top
-	$(call PNR_FLOW,stn_top)
+	@case " $(PNR_UNITS) " in *" $(UNIT) "*) ;; *) echo "UNIT must be one of $(PNR_UNITS)"; exit 1 ;; esac
+	@mkdir -p $(PNR_BUILD)/$(UNIT)
+	$(call PNR_FLOW,$(UNIT))

@@ -6,13 +6,12 @@ export DESIGN_NICKNAME = $(STN_TOP)
 export PLATFORM = ihp-sg13g2
 
 # SOURCES
-# Paths in the file lists are relative to the repository root, and a list
-# may name other lists with -f, one level deep
+# Every top reads the whole file list, and slang elaborates only the
+# hierarchy below STN_TOP. A list may name other lists with -f, one level deep.
 STN_LIST = $(shell cd $(STN_ROOT) && awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' $(1))
-STN_FILES_stn_siso := rtl/pkg/stn_pkg.sv $(call STN_LIST,rtl/prim/prim.f rtl/esd/esd.f rtl/siso/siso.f)
-STN_FILES_stn_top := $(call STN_LIST,rtl/top/stn_top.f)
+STN_FILES := $(call STN_LIST,rtl/top/stn_top.f)
 
-export VERILOG_FILES = $(addprefix $(STN_ROOT)/,$(STN_FILES_$(STN_TOP)))
+export VERILOG_FILES = $(addprefix $(STN_ROOT)/,$(STN_FILES))
 export SDC_FILE = $(STN_ROOT)/syn/orfs/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
