@@ -19,6 +19,9 @@ include $(wildcard dv/float/accuracy.mk)
 include $(wildcard dv/energy/energy.mk)
 include $(wildcard dv/mutants/mutants.mk)
 include $(wildcard syn/syn.mk)
+include $(wildcard dv/coverage/*.mk)
+include $(wildcard dv/formal/*.mk)
+include $(wildcard dv/gls/*.mk)
 
 .PHONY: all lint test elab help
 all: lint test elab
