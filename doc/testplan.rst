@@ -29,6 +29,8 @@ file                         contents
 ``stn_tb_tests.svh``         the decode, error, reset and ring tests below
 ``stn_tb_feature_tests.svh`` early state decision, HARQ, repetition, encode
                              and energy tests
+``stn_tb_cover_tests.svh``   directed tests of bus, queue and reset cover
+                             points
 ============================ ==================================================
 
 The memory model is a sparse memory of 64-bit words. Each cycle it draws
@@ -202,7 +204,10 @@ test                         finding checks
 ``reset_axil``               ---     reset alone with an access in the first
                                      cycle after, reset between AW and W (the
                                      stale address must not complete with later
-                                     data), reset while a read waits, then jobs
+                                     data), reset while a read waits, reset in
+                                     the cycle a write and a read are first
+                                     presented (neither may be taken) with an
+                                     access in the first cycle after, then jobs
 ``reset_axi``                ---     reset with at least two read bursts open,
                                      reset with a write burst part-way through
                                      its data (slow WREADY), and reset under
@@ -222,8 +227,9 @@ test                         finding checks
                                      without SB_WRITE (no halt)
 ``axi_err_sbwr``             DR5     SLVERR in the middle of a soft-buffer
                                      write-back with dependent jobs behind, same
-                                     checks; DECERR on a decoded-bit write
-                                     (status only, no halt)
+                                     checks; DECERR (odd seeds) or SLVERR (even
+                                     seeds) on a decoded-bit write (status
+                                     only, no halt)
 ``halt_several``             DR5,    groups submitted with one ``RING_PI`` write:
                              DR10    two parameter errors with SB_WRITE one after
                                      the other, an LLR read error near the end of
@@ -327,6 +333,31 @@ test                         finding checks
                                      decoded back to the information bits
 ``latency_enc``              ---     K = 6,144 encode jobs at E = 18,444:
                                      CYCLES at most 26,000
+``reads_open8``              ---     an encode job of K = 6,144 beside a
+                                     combining decode job, in both ring orders,
+                                     with ARREADY always high and a read latency
+                                     of 150 to 450 cycles, so the LLR,
+                                     soft-buffer and encoder reads are open at
+                                     once: eight read bursts must be open at
+                                     some point, never more
+``reset_sb_write``           ---     reset while soft-buffer write bursts are
+                                     open (slow B channel) in a first
+                                     transmission, a combining job and a job of
+                                     two walks or more, each with jobs queued
+                                     behind: the memory model must record an
+                                     open ID 2 burst at the reset, then a
+                                     first-cycle access, the reset state, no
+                                     AXI4 traffic until new jobs, and a job
+                                     submitted in the first cycle
+``queue_full``               ---     16 jobs complete while the host reads
+                                     nothing, with the interrupt masked: STATUS,
+                                     IRQ_STATUS set with ``o_irq`` low, RING_PI,
+                                     CQ_CI and descriptor writes refused, then
+                                     ``o_irq`` high once unmasked and low after
+                                     the 16 completions are consumed; 16 more
+                                     from index 16 on, then a reset with the
+                                     queue full, a first-cycle access, the
+                                     reset state and fresh jobs
 ``energy``                   DR9     K = 6,144 jobs for ``make energy``, below
 ============================ ======= ==============================================
 
@@ -357,62 +388,144 @@ Cover points
 ------------
 
 Each test prints ``COVER name count`` lines, and ``make test-top`` adds them
-up in ``build/tb/<dut>/cover.txt``. The regression must hit every point below.
+up in ``build/tb/cover.txt``. The required points and the test that hits each
+of them on its fixed seed are listed in ``dv/tests/cases/cover_points.list``.
+The coverage check reads that list and fails on a required point with no
+hit, unless ``dv/tests/cases/known_issues.list`` names it in a line
+``cover <name> <reason>``. The counts come from the testbench itself, because
+``get_coverage()`` returns 0 in Verilator.
 
-=================================== ===========================================
-cover point                         hit by
-=================================== ===========================================
-``crc_stop_odd_half``               ``crc_both_buffers``, ``random``
-``crc_stop_even_half``              ``crc_both_buffers``, ``random``
-``stop_STOP_LIMIT``, ``_SIGN``      ``k40``, ``random``
-``crc_CRC_PASS``, ``_FAIL``         ``k40``, ``random``
-``mode_log_map``, ``mode_max_log``  ``k40``, ``random``
-``k_40``, ``k_6144``                ``k40``, ``crc_both_buffers``
-``filler``, ``ncb_below_kw``        ``random``
-``rv_0`` to ``rv_3``                ``random``
-``sb_write``                        ``random``, ``axi_err_*``
-``status_STATUS_AXI_*``             ``axi_err_llr``, ``axi_err_sbwr``
-``fault_*_slverr``, ``_decerr``     ``axi_err_llr``, ``axi_err_sbwr``
-``param_STATUS_PARAM``, ``_QPP``    ``param_errors``
-``resume``                          ``axi_err_*``, ``param_errors``,
-                                    ``halt_several``
-``transmitted_checked``             ``strong_channel``
-``rv_sequence``                     ``retransmit``
-``same_block_pair``                 ``retransmit``
-``reset_reads_open``                ``reset_axi``
-``reset_writes_open``               ``reset_axi``
-``reset_during_decode``             ``reset_queue_full``
-``reset_between_aw_and_w``          ``reset_axil``
-``ring_refusals``, ``ring_full``    ``ring_rules``
-``irq_enable_toggle``               ``ring_rules``
-``irq_bit_clear``                   ``ring_rules``
-``perm_custom``                     ``ring_rules``, ``random``
-``axi_b_choice``                    every test with soft-buffer writes
-``axi_w_partial``                   every test with K - F not a multiple of 64
-``axi_aw_len16``                    ``random``
-``esd_on``, ``esd_decided``         ``esd_random``, ``esd_*``
-``esd_decided_first_half``          ``esd_crc_fail``
-``esd_conflict``                    ``esd_conflict``
-``esd_pair``                        ``esd_back_to_back``
-``reset_during_esd_decode``         ``esd_after_reset``
-``qpp_random_pair``                 ``esd_random``, ``random_harq``
-``harq_chain_*``                     ``harq_saturate``, ``random_harq``
-``harq_saturate``                   ``harq_saturate``
-``repeat_walks``                    ``harq_repeat``, ``random_harq``
-``reset_during_harq_load``          ``harq_reset``
-``repeat_read_error``               ``harq_err_sbrd``
-``encode``, ``encode_repeat``       ``enc_random``, ``enc_k40``
-``encode_filler``, ``encode_rv_*``  ``enc_random``, ``enc_k40``
-``encode_loop``                     ``enc_loop``
-``reset_during_encode``             ``enc_reset``
-=================================== ===========================================
+Most points are counted by the scoreboard from the model's result of each
+checked completion, so a point counts only for a job that the block completed
+and the testbench checked. The others are counted where the event happens: in
+the memory model, the host driver, the protocol checker or the test.
 
-``axi_r_choice``, the R-side twin of ``axi_b_choice``, needs two read streams
-and is hit by ``random_harq`` and ``enc_random``. ``axi_reads_open8`` (eight read bursts open at once)
-is counted but not required, because the LLR stream alone may hold fewer
-bursts than that in its buffer. ``resume_several_halted`` (one ``RESUME`` for
-more than one halting job) is counted but not required, because the block
-never has two halting jobs in flight.
+========================================== ===========================================
+cover point                                hit when
+========================================== ===========================================
+``k_40``, ``k_below_512``,                 a successful decode with K = 40, with K
+``k_6144``                                 from 48 to 504, with K = 6,144
+``mode_log_map``, ``mode_max_log``         a successful decode in either mode
+``filler``, ``ncb_below_kw``,              F above zero, Ncb below KW, SB_WRITE set
+``sb_write``
+``rv_first_0`` to ``rv_first_3``           a first transmission of each rv
+``rv_harq_0`` to ``rv_harq_3``             a combining (HARQ) job of each rv
+``harq_chain_shared``,                     a HARQ chain in one soft buffer, or
+``harq_chain_separate``                    alternating between two
+``harq_saturate``                          a chain whose last soft buffer has more
+                                           than a quarter of its bytes at +-31
+``harq_saturate_high_wrapped``,            a combining sum above +31, or below -31, at
+``harq_saturate_low_wrapped``              a position the walk reaches after it has
+                                           wrapped past Ncb - 1
+``repeat_walks``,                          a load of two walks or more, and one with
+``repeat_e_above_ncb``                     E above Ncb
+``repeat_read_error``                      a read error in the second walk
+``stop_STOP_CRC``, ``_SIGN``,              each stop reason of a successful job, and
+``_LIMIT``, ``stop_STOP_NONE``             stop reason 0 of a job ended by an error
+``crc_CRC_PASS``, ``_FAIL``,               each CRC result
+``_NOT_CHECKED``
+``crc_stop_odd_half``,                     a CRC stop on an odd and on an even
+``crc_stop_even_half``                     half-iteration (either hard-decision
+                                           buffer)
+``esd_on``, ``esd_decided``                a job with early state decision, and one
+                                           with decided stages
+``esd_decided_first_half``                 stages decided in half-iteration 1
+``esd_first_half_then_crc_fail_at_limit``  the same job ends at its iteration limit
+                                           with the CRC failed
+``esd_window_edge``                        local stages 31 and 32 of one segment both
+                                           decided
+``esd_segment_edge``                       the last stage of a segment and stage 2 of
+                                           the next both decided
+``esd_k40_boundary``                       the same at K = 40
+``esd_conflict``                           the two decoders decide some bit
+                                           differently, so a flagged word carries a
+                                           bit that contradicts the receiver's own
+``esd_pair``                               a job reads the decisions its predecessor
+                                           left
+``qpp_random_pair``                        a valid (f1, f2) off the table
+``transmitted_checked``                    decoded bytes checked against the sent
+                                           block
+``rv_sequence``,                           one block as four first transmissions, and
+``same_block_pair``                        two jobs of one block back to back
+``ring_full``                              16 jobs behind ``RING_PI``, one more
+                                           refused
+``cq_full``                                16 completions posted and not consumed
+``ring_refusals``,                         refused index, register and slot writes
+``refused_access``
+``irq_masked``, ``irq_unmasked``           an interrupting completion pending with
+                                           ``IRQ_ENABLE`` clear and ``o_irq`` low,
+                                           and with it set and ``o_irq`` high
+``irq_enable_toggle``,                     ``IRQ_ENABLE`` set while a completion is
+``irq_bit_clear``                          pending, and a completion without its IRQ
+                                           bit
+``perm_custom``                            a job on a column table other than the
+                                           standard one
+``resume``                                 a ``RESUME`` after a halt
+``param_STATUS_PARAM``, ``_QPP``           parameter and (f1, f2) errors at dispatch
+``encode``, ``encode_repeat``,             encode jobs, with E beyond N, with filler,
+``encode_filler``,                         of each rv, and the encode-decode loop
+``encode_rv_0`` to ``_3``,
+``encode_loop``
+``status_STATUS_AXI_<stream>``             an error response ending a job, for each of
+                                           the six streams (LLR_RD, SB_RD, SB_WR,
+                                           DEC_WR, ENC_RD, ENC_WR)
+``fault_STREAM_<stream>_slverr``,          SLVERR and DECERR armed on each stream
+``_decerr``
+``axi_ar_id0``, ``_id1``, ``_id4``,        a burst of each stream
+``axi_aw_id2``, ``_id3``, ``_id5``
+``axi_aw_len16``, ``axi_w_partial``        a 16-beat write burst, a partial strobe
+``axi_b_choice``, ``axi_r_choice``         responses of two IDs due in one cycle
+``axi_reads_open8``                        eight read bursts open at once
+``bp_axi_aw``, ``bp_axi_w``,               backpressure on each channel, below
+``bp_axi_b``, ``bp_axi_ar``,
+``bp_axi_r``, ``bp_axil_aw``,
+``bp_axil_w``, ``bp_axil_b``,
+``bp_axil_ar``, ``bp_axil_r``
+``reset_alone``                            a reset with no job and no access open
+``reset_first_cycle_access``               a write and a read presented in the first
+                                           cycle out of reset
+``reset_between_aw_and_w``                 a reset between AW and W of a write
+``reset_axil_valid_held``                  an AXI4-Lite VALID high in the first reset
+                                           cycle
+``reset_axi_open``,                        a reset with AXI4 transactions open, with
+``reset_reads_open``,                      read bursts open, with write bursts open
+``reset_writes_open``
+``reset_ring_full``, ``reset_cq_full``     a reset with 16 jobs behind ``RING_PI``,
+                                           and with 16 completions not consumed
+``reset_during_decode``,                   a reset during a decode, a combining load,
+``reset_during_harq_load``,                an encode job, a soft-buffer write-back
+``reset_during_encode``,                   and an ESD decode
+``reset_during_sb_writeback``,
+``reset_during_esd_decode``
+========================================== ===========================================
+
+A backpressure point counts each stall, a run of cycles in which the
+testbench side holds back a transfer of that channel:
+
+* on the block's AXI4 AW, W and AR and the AXI4-Lite B and R, the testbench
+  holds READY low while the block's VALID is high,
+* on the AXI4 B, the memory holds BVALID low while a burst whose address and
+  data are in waits for its response, and on the AXI4 R it holds RVALID low
+  inside a burst,
+* on the AXI4-Lite AW and W, the host holds one VALID low while the other
+  half of the same write is presented or taken, and on AR the host holds
+  ARVALID low for a read it has started.
+
+The block has one clock and one reset (interface note, section "Reset"), so
+every reset test uses ``i_rst_n``. It is asserted alone (``reset_axil``), in
+mid-traffic (``reset_axi``, ``reset_queue_full``, ``harq_reset``,
+``enc_reset``, ``reset_sb_write``, ``queue_full``, ``esd_after_reset``), and
+each test presents an AXI4-Lite access or a descriptor word in the first cycle
+after the reset ends. The protocol checker's reset assertion holds in every
+test.
+
+``axi_reads_open8`` is reached by ``reads_open8`` and by the HARQ tests, where
+the LLR and soft-buffer reads of a combining load are open together.
+``resume_several_halted`` (one ``RESUME`` for more than one halting job) is
+counted but not required, because the block never has two halting jobs in
+flight. ``reset_axi_response_held`` (an R or B VALID high in the first reset
+cycle), ``harq_shared``, ``harq_separate``, ``qpp_pair_off_table`` and
+``dropped_nonzero`` are counted for information only.
 
 The unit testbench of ``stn_esd`` (``make test-esd``) prints its own cover
 points and fails a seed that misses one of them. Its cases and the formal
@@ -465,7 +578,13 @@ test runs by hand as
 ``build/tb/obj/Vstn_tb_top +TEST=<name> +SEED=<n> +JOBS=<n>``, with
 ``+MAX_CYCLES`` for the watchdog (four million cycles by default) and
 ``+CASE_LIMIT`` for the number of case lines printed (40 by default). The list
-of 50 runs takes about five minutes with ``TB_PARALLEL=3``, after a build of
-about two minutes. Most of the time of the short tests is spent in the
-constraint solver that ``randomize()`` calls, at about four jobs a second.
+of 53 runs took 6 minutes 32 seconds with ``TB_PARALLEL=3`` after the build
+(``make test-top`` on a machine shared with other jobs, at a load average
+above 30), and the build took about four minutes there. Most of the time of
+the short tests is spent in the constraint solver that ``randomize()`` calls,
+at about four jobs a second.
+
+A known issue is a line ``<test> <seed> <reason>`` of
+``dv/tests/cases/known_issues.list``, or ``cover <point> <reason>`` for a
+required cover point that no test hits.
 

@@ -177,6 +177,7 @@ module stn_tb_axi_checker
       aw_pending.delete();
       w_pending.delete();
       foreach (run_open[id]) run_open[id] = 1'b0;
+      bursts_complete = 0;
     end else begin
       if (axi.awvalid && axi.awready) begin
         aw_pending.push_back('{id: axi.awid, addr: axi.awaddr, beats: int'(axi.awlen) + 1});
@@ -184,6 +185,7 @@ module stn_tb_axi_checker
       if (axi.wvalid && axi.wready) w_pending.push_back(axi.wstrb);
       while (aw_pending.size() != 0 && w_pending.size() >= aw_pending[0].beats) begin
         burst = aw_pending.pop_front();
+        bursts_complete++;
         start = burst.addr + AXI_ADDR_W'(low_lane(w_pending[0]));
         for (int beat = 0; beat < burst.beats - 1; beat++) void'(w_pending.pop_front());
         if (run_open[burst.id] && start == run_end[burst.id] && start[2:0] != 3'd0
@@ -196,6 +198,75 @@ module stn_tb_axi_checker
                                                      + high_lane(w_pending.pop_front()) + 1);
         run_open[burst.id] = 1'b1;
       end
+    end
+  end
+
+  // BACKPRESSURE
+  // A stall starts when the side facing the block holds back a transfer: READY low under
+  // the block's VALID, or VALID low on a channel that owes the block a transfer. R owes one
+  // inside a burst, B once a burst's address and data are in, and AXI4-Lite AW and W once
+  // the other half of the write is presented. The host's own AR delays are counted by the
+  // host driver.
+  localparam int BP_CHANNELS = 9;
+
+  function automatic string bp_name(int channel);
+    case (channel)
+      0: return "bp_axi_aw";
+      1: return "bp_axi_w";
+      2: return "bp_axi_b";
+      3: return "bp_axi_ar";
+      4: return "bp_axi_r";
+      5: return "bp_axil_aw";
+      6: return "bp_axil_w";
+      7: return "bp_axil_b";
+      default: return "bp_axil_r";
+    endcase
+  endfunction
+
+  int                     bursts_complete;  // write bursts with address and data in
+  int                     b_taken;
+  logic                   r_in_burst[1<<AXI_ID_W];
+  int                     r_bursts_started;  // read bursts with some beats in, not all
+  logic [BP_CHANNELS-1:0] stall;
+  logic [BP_CHANNELS-1:0] stall_d;
+
+  always_comb begin
+    stall[0] = axi.awvalid && !axi.awready;
+    stall[1] = axi.wvalid && !axi.wready;
+    stall[2] = axi.bready && !axi.bvalid && bursts_complete > b_taken;
+    stall[3] = axi.arvalid && !axi.arready;
+    stall[4] = axi.rready && !axi.rvalid && r_bursts_started > 0;
+    stall[5] = !axil.awvalid && axil_aw_open == 0 && (axil.wvalid || axil_w_open > 0);
+    stall[6] = !axil.wvalid && axil_w_open == 0 && (axil.awvalid || axil_aw_open > 0);
+    stall[7] = axil.bvalid && !axil.bready;
+    stall[8] = axil.rvalid && !axil.rready;
+  end
+
+  always @(posedge axi.i_clk) begin
+    if (!rst_n) begin
+      stall_d <= '0;
+      b_taken <= 0;
+      r_bursts_started <= 0;
+      foreach (r_in_burst[id]) r_in_burst[id] <= 1'b0;
+    end else begin
+      stall_d <= stall;
+      for (int c = 0; c < BP_CHANNELS; c++) begin
+        if (stall[c] && !stall_d[c]) stn_tb_cover::hit(bp_name(c));
+      end
+      if (axi.bvalid && axi.bready) b_taken <= b_taken + 1;
+      if (axi.rvalid && axi.rready) begin
+        r_in_burst[axi.rid] <= !axi.rlast;
+        if (!axi.rlast && !r_in_burst[axi.rid]) r_bursts_started <= r_bursts_started + 1;
+        if (axi.rlast && r_in_burst[axi.rid]) r_bursts_started <= r_bursts_started - 1;
+      end
+    end
+  end
+
+  // Transfers offered to the block in its first reset cycle, which it must not take
+  always @(posedge axi.i_clk) begin
+    if (!rst_n && rst_n_d) begin
+      if (axil.awvalid || axil.wvalid || axil.arvalid) stn_tb_cover::hit("reset_axil_valid_held");
+      if (axi.rvalid || axi.bvalid) stn_tb_cover::hit("reset_axi_response_held");
     end
   end
 

@@ -97,6 +97,8 @@ class stn_tb_axi_mem;
   // OPEN AT THE LAST RESET
   int                   reset_reads_open;
   int                   reset_writes_open;
+  int                   reset_sb_writes_open;  // soft-buffer write bursts among them
+  int                   reads_open_max;
 
   function new(virtual stn_tb_axi_if vif, stn_tb_windows windows, longint unsigned seed);
     this.vif = vif;
@@ -185,11 +187,19 @@ class stn_tb_axi_mem;
     return beats;
   endfunction
 
+  // Soft-buffer write bursts with an address or response still to move
+  function int sb_writes_open();
+    int count = b_q[stn_pkg::STREAM_SB_WR].size();
+    foreach (aw_q[i]) if (aw_q[i].id == int'(stn_pkg::STREAM_SB_WR)) count++;
+    return count;
+  endfunction
+
   // RESET
   function void flush();
     if (!idle()) begin
       reset_reads_open = reads_open;
       reset_writes_open = writes_open();
+      reset_sb_writes_open = sb_writes_open();
     end
     aw_q.delete();
     w_q.delete();
@@ -318,6 +328,7 @@ class stn_tb_axi_mem;
     r.due = cycle + longint'(range(cfg.rd_lat_min, cfg.rd_lat_max));
     r_q[b.id].push_back(r);
     reads_open++;
+    if (reads_open > reads_open_max) reads_open_max = reads_open;
     if (reads_open == stn_pkg::READS_OUTSTANDING) stn_tb_cover::hit("axi_reads_open8");
     stn_tb_cover::hit($sformatf("axi_ar_id%0d", b.id));
   endfunction

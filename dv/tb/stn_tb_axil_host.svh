@@ -96,6 +96,7 @@ class stn_tb_axil_host;
     int ar_wait = delay();
     bit ar_done = 1'b0;
     read_lock.get();
+    if (ar_wait > 0) stn_tb_cover::hit("bp_axil_ar");
     vif.araddr <= addr;
     vif.arprot <= 3'(rng.next32());
     vif.arvalid <= ar_wait == 0;

@@ -287,6 +287,7 @@ class stn_tb_env;
       fresh = advanced - consumed;
     end
     if (fresh == 0) return;
+    if (fresh == RING_SLOTS) stn_tb_cover::hit("cq_full");
 
     cycles(2);
     irq_expected = 1'b0;
@@ -294,6 +295,8 @@ class stn_tb_env;
     if (irq_enabled && irq_expected && !vif.irq) begin
       stn_tb_report::fail(j.num, "o_irq", "1 with an interrupting completion pending", "0");
     end
+    if (irq_expected && irq_enabled && vif.irq) stn_tb_cover::hit("irq_unmasked");
+    if (irq_expected && !irq_enabled && !vif.irq) stn_tb_cover::hit("irq_masked");
 
     for (int i = 0; i < fresh; i++) begin
       bit [11:0] base;
@@ -438,6 +441,8 @@ class stn_tb_env;
   // first cycle out of reset.
   task reset_dut(int hold_cycles);
     @(posedge vif.i_clk);
+    if (advanced - released == RING_SLOTS) stn_tb_cover::hit("reset_ring_full");
+    if (!mem.idle()) stn_tb_cover::hit("reset_axi_open");
     vif.rst_n <= 1'b0;
     repeat (hold_cycles) @(posedge vif.i_clk);
     vif.rst_n <= 1'b1;

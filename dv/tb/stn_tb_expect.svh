@@ -230,6 +230,70 @@ class stn_tb_expect;
     end
   endfunction
 
+  // HARQ SATURATION
+  // Sums beyond +31 (high) and below -31 (low) in the walks of a combining job, counted
+  // where the walk has wrapped past Ncb - 1. Follows the walk order of the decoder note.
+  static function void saturation(stn_tb_job j, output int high, output int low);
+    int stream[];
+    int index[];
+    int value[];
+    int ncb = int'(j.d.ncb);
+    int e = int'(j.d.e);
+    int start;
+    int taken = 0;
+    high = 0;
+    low = 0;
+    if (!j.d.harq || j.sb_old.size() < ncb) return;
+    stn_rm_model::cb_map(int'(j.d.k), int'(j.d.f), j.perm, stream, index);
+    start = stn_rm_model::k0(int'(j.d.k), ncb, int'(j.d.rv));
+    value = new[ncb];
+    for (int q = 0; q < ncb; q++) value[q] = stn_rm_model::sat(int'(j.sb_old[q]), CH_MAX);
+    for (int walk = 0; walk < j.walks && taken < e; walk++) begin
+      for (int step = 0; step < ncb && taken < e; step++) begin
+        int q = (start + step) % ncb;
+        int sum;
+        if (stream[q] < 0) continue;
+        sum = value[q] + stn_rm_model::sat(int'(j.llr[taken]), CH_MAX);
+        taken++;
+        if (walk > 0 || start + step >= ncb) begin
+          if (sum > CH_MAX) high++;
+          if (sum < -CH_MAX) low++;
+        end
+        value[q] = stn_rm_model::sat(sum, CH_MAX);
+      end
+    end
+  endfunction
+
+  // DECISIONS AT EDGES
+  // Both sides of a window edge (local stages 31 and 32) decided in one segment
+  static function bit decided_at_window_edge(stn_tb_job j);
+    int w = int'(j.d.k) / 4;
+    if (j.trace == null || w <= 32) return 1'b0;
+    for (int dec = 0; dec < 2; dec++) begin
+      if (j.trace.decided[dec].size() != int'(j.d.k)) continue;
+      for (int t = 0; t < 4; t++) begin
+        for (int edge_stage = 32; edge_stage < w; edge_stage += 32) begin
+          if (j.trace.decided[dec][t*w+edge_stage-1] >= 0 && j.trace.decided[dec][t*w+edge_stage] >= 0)
+            return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The last stage of a segment and stage 2 of the next, the nearest that may be decided
+  static function bit decided_at_segment_edge(stn_tb_job j);
+    int w = int'(j.d.k) / 4;
+    if (j.trace == null) return 1'b0;
+    for (int dec = 0; dec < 2; dec++) begin
+      if (j.trace.decided[dec].size() != int'(j.d.k)) continue;
+      for (int t = 1; t < 4; t++) begin
+        if (j.trace.decided[dec][t*w-1] >= 0 && j.trace.decided[dec][t*w+2] >= 0) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Stages decided by both decoders at the end of the job
   static function int decided_stages(stn_tb_job j);
     int count = 0;

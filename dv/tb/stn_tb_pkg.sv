@@ -12,5 +12,6 @@ package stn_tb_pkg;
   `include "stn_tb_env.svh"
   `include "stn_tb_tests.svh"
   `include "stn_tb_feature_tests.svh"
+  `include "stn_tb_cover_tests.svh"
 
 endpackage

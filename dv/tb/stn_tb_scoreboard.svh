@@ -59,6 +59,7 @@ class stn_tb_scoreboard;
 
   function void cover_result(stn_tb_job j);
     stn_tb_cover::hit($sformatf("status_%s", j.exp.status.name()));
+    if (j.exp.status != STATUS_OK && !j.is_encode()) stn_tb_cover::hit("stop_STOP_NONE");
     if (j.exp.status != STATUS_OK) return;
     if (j.is_encode()) begin
       stn_tb_cover::hit("encode");
@@ -75,9 +76,12 @@ class stn_tb_scoreboard;
     stn_tb_cover::hit(j.d.mode == MODE_MAX_LOG ? "mode_max_log" : "mode_log_map");
     if (j.d.k == K_MIN) stn_tb_cover::hit("k_40");
     if (j.d.k == K_MAX) stn_tb_cover::hit("k_6144");
+    if (j.d.k > K_MIN && j.d.k < 512) stn_tb_cover::hit("k_below_512");
     if (j.d.f != 0) stn_tb_cover::hit("filler");
     if (j.d.sb_write) stn_tb_cover::hit("sb_write");
     stn_tb_cover::hit($sformatf("rv_%0d", j.d.rv));
+    if (j.d.harq) stn_tb_cover::hit($sformatf("rv_harq_%0d", j.d.rv));
+    else stn_tb_cover::hit($sformatf("rv_first_%0d", j.d.rv));
     if (j.d.ncb != CB_W'(stn_rm_model::kw(int'(j.d.k)))) stn_tb_cover::hit("ncb_below_kw");
     if (j.d.f1 != QPP_F_W'(stn_qpp_table::f1_for(int'(j.d.k)))
         || j.d.f2 != QPP_F_W'(stn_qpp_table::f2_for(int'(j.d.k)))) begin
@@ -85,13 +89,26 @@ class stn_tb_scoreboard;
     end
     if (j.d.harq) stn_tb_cover::hit(j.sb_shared ? "harq_shared" : "harq_separate");
     if (j.walks > 1) stn_tb_cover::hit("repeat_walks");
+    if (j.d.e > j.d.ncb) stn_tb_cover::hit("repeat_e_above_ncb");
+    if (j.d.harq) begin
+      int high;
+      int low;
+      stn_tb_expect::saturation(j, high, low);
+      if (high > 0) stn_tb_cover::hit("harq_saturate_high_wrapped");
+      if (low > 0) stn_tb_cover::hit("harq_saturate_low_wrapped");
+    end
     if (j.d.esd_en) begin
       int decided = stn_tb_expect::decided_stages(j);
       stn_tb_cover::hit("esd_on");
       if (decided > 0) stn_tb_cover::hit("esd_decided");
       if (j.trace != null && j.trace.half.size() != 0 && j.trace.half[0].decided_new > 0) begin
         stn_tb_cover::hit("esd_decided_first_half");
+        if (j.exp.stop == STOP_LIMIT && j.exp.crc == CRC_FAIL) begin
+          stn_tb_cover::hit("esd_first_half_then_crc_fail_at_limit");
+        end
       end
+      if (stn_tb_expect::decided_at_window_edge(j)) stn_tb_cover::hit("esd_window_edge");
+      if (stn_tb_expect::decided_at_segment_edge(j)) stn_tb_cover::hit("esd_segment_edge");
     end
   endfunction
 

@@ -173,6 +173,7 @@ class stn_tb_tests;
     stn_tb_report::check_int(-1, {"BRESP of the first write after ", what}, OKAY, write_resp);
     stn_tb_report::check_int(-1, {"RRESP of the first read after ", what}, OKAY, read_resp);
     stn_tb_report::check_hex(-1, {"first read after ", what}, read_expected, data);
+    stn_tb_cover::hit("reset_first_cycle_access");
   endtask
 
   task reset_queue_full();
@@ -238,6 +239,7 @@ class stn_tb_tests;
 
     // Reset alone, then an access in the first cycle
     env.reset_dut(env.range(1, 3));
+    stn_tb_cover::hit("reset_alone");
     first_cycle_access(REG_PERM_BASE + 12'(4 * 3), 32'h5, REG_ID, BLOCK_ID, "a reset alone");
     env.host.read_expect(REG_PERM_BASE + 12'(4 * 3), 5, 32'h1F, "PERM[3] written in the first cycle");
     check_reset_state_except_perm();
@@ -264,6 +266,27 @@ class stn_tb_tests;
       end
     join
     env.host.read_expect(REG_VERSION, BLOCK_VERSION, '1, "VERSION after reset during a read");
+
+    // A write and a read first presented in the cycle reset is asserted. The reset assertion
+    // of the protocol checker fails if either is taken.
+    begin
+      int write_resp;
+      int read_resp;
+      int saved_delay = env.host.max_delay;
+      env.host.max_delay = 0;
+      fork
+        begin
+          @(posedge env.vif.i_clk);
+          fork
+            env.host.write(REG_IRQ_ENABLE, 32'h1, write_resp, 4'hF, 0, 0);
+            env.host.read(REG_RING_PI, data, read_resp);
+          join
+        end
+        env.reset_dut(2);
+      join
+      env.host.max_delay = saved_delay;
+    end
+    first_cycle_access(REG_CQ_CI, 32'h0, REG_IRQ_ENABLE, 32'h0, "accesses presented in reset");
 
     for (int i = 0; i < jobs; i++) list.push_back(valid_job(env.gen.pick_k(5)));
     submit_all(list);
@@ -381,8 +404,9 @@ class stn_tb_tests;
     a.d.sb_write = 1'b1;
     env.prepare(a);
     fault_addr = a.d.out_addr + 32'(env.range(1, a.out_bytes() / 8 - 1) * 8);
-    env.inject(a, STREAM_DEC_WR, fault_addr, 1'b1);
-    a.what = "decoded-bit write DECERR";
+    // DECERR on odd seeds and SLVERR on even ones, with no draw, so the jobs stay the same
+    env.inject(a, STREAM_DEC_WR, fault_addr, stn_tb_report::seed % 2 == 1);
+    a.what = stn_tb_report::seed % 2 == 1 ? "decoded-bit write DECERR" : "decoded-bit write SLVERR";
     list.push_back(a);
     for (int i = 0; i < jobs; i++) list.push_back(valid_job(env.gen.pick_k(10)));
     submit_all(list);
