@@ -485,8 +485,8 @@ cover point                                hit when
 ``reset_first_cycle_access``               a write and a read presented in the first
                                            cycle out of reset
 ``reset_between_aw_and_w``                 a reset between AW and W of a write
-``reset_axil_valid_held``                  an AXI4-Lite VALID high in the first reset
-                                           cycle
+``reset_axil_valid_held``,                 an AXI4-Lite VALID, or an AXI4 R or B
+``reset_axi_response_held``                VALID, high in the first reset cycle
 ``reset_axi_open``,                        a reset with AXI4 transactions open, with
 ``reset_reads_open``,                      read bursts open, with write bursts open
 ``reset_writes_open``
@@ -523,8 +523,7 @@ test.
 the LLR and soft-buffer reads of a combining load are open together.
 ``resume_several_halted`` (one ``RESUME`` for more than one halting job) is
 counted but not required, because the block never has two halting jobs in
-flight. ``reset_axi_response_held`` (an R or B VALID high in the first reset
-cycle), ``harq_shared``, ``harq_separate``, ``qpp_pair_off_table`` and
+flight. ``harq_shared``, ``harq_separate``, ``qpp_pair_off_table`` and
 ``dropped_nonzero`` are counted for information only.
 
 The unit testbench of ``stn_esd`` (``make test-esd``) prints its own cover
