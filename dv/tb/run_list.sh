@@ -16,7 +16,8 @@ grep -v '^[[:space:]]*\(#\|$\)' "$list" | awk '{ print $1, $2, $3 }' > "$logs/li
 
 xargs -P "$parallel" -L 1 sh -c \
   'timeout 900 "$0" +TEST=$1 +SEED=$2 +JOBS=$3 +verilator+seed+$2 +verilator+rand+reset+2 \
-     +STN_QPP_TABLE='"$qpp"' > '"$logs"'/$1_$2.log 2>&1; true' "$sim" < "$logs/list.txt"
+     +STN_QPP_TABLE='"$qpp"' +verilator+coverage+file+'"$logs"'/$1_$2.cov.dat \
+     > '"$logs"'/$1_$2.log 2>&1; true' "$sim" < "$logs/list.txt"
 
 passed=0
 failed=0

@@ -19,6 +19,11 @@ TB_DEPS := $(TB_DIR)/tb.mk $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh dv/model/*.
 TB_SOURCES += dv/unit/esd/stn_esd_props.sv dv/unit/esd/stn_esd_bind.sv
 TB_DEPS += dv/unit/esd/stn_esd_props.sv dv/unit/esd/stn_esd_bind.sv
 
+# Line coverage is compiled in, so make coverage reads the runs that test-top leaves. The mutant
+# runner never builds this simulator.
+TB_COVERAGE := --coverage-line dv/coverage/coverage.vlt
+TB_DEPS += dv/coverage/coverage.vlt
+
 TB_DUT_SOURCES := -f $(TB_TOP_LIST) $(TB_MODEL_SOURCES)
 
 TB_VFLAGS := $(VFLAGS_COMMON) --binary --top-module stn_tb_top -Wno-lint -Wno-style \
@@ -31,7 +36,7 @@ TB_RUN := $(TB_DIR)/run_list.sh
 
 $(TB_SIM): $(TB_DEPS)
 	@mkdir -p $(TB_OUT)
-	$(VERILATOR) $(TB_VFLAGS) -Mdir $(TB_OUT)/obj -o Vstn_tb_top \
+	$(VERILATOR) $(TB_VFLAGS) $(TB_COVERAGE) -Mdir $(TB_OUT)/obj -o Vstn_tb_top \
 	  $(TB_DUT_SOURCES) $(TB_SOURCES) > $(TB_OUT)/build.log 2>&1 \
 	  || { tail -40 $(TB_OUT)/build.log; exit 1; }
 

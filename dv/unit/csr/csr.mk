@@ -15,13 +15,14 @@ TESTS += test-csr
 
 $(CSR_BUILD)/sim/Vtb: $(RTL_PKG) $(CSR_PRIM_RTL) rtl/prim/prim.f $(CSR_RTL) rtl/csr/csr.f $(CSR_TB)
 	@mkdir -p $(CSR_BUILD)
-	$(VERILATOR) $(CSR_VFLAGS) -Mdir $(CSR_BUILD)/sim -o Vtb $(RTL_PKG) -f rtl/prim/prim.f \
+	$(VERILATOR) $(CSR_VFLAGS) $(COV_VFLAGS) -Mdir $(CSR_BUILD)/sim -o Vtb $(RTL_PKG) -f rtl/prim/prim.f \
 	  -f rtl/csr/csr.f $(CSR_TB) --top-module tb_stn_csr > $(CSR_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(CSR_BUILD)/build.log; exit 1; }
 
 # $(1) seed
 define csr_run
-	$(CSR_BUILD)/sim/Vtb $(CSR_RUN) +verilator+seed+$(1) > $(CSR_BUILD)/run_$(1).log 2>&1 \
+	$(CSR_BUILD)/sim/Vtb $(CSR_RUN) +verilator+seed+$(1) +verilator+coverage+file+$(CSR_BUILD)/run_$(1).cov.dat \
+	  > $(CSR_BUILD)/run_$(1).log 2>&1 \
 	  || { tail -20 $(CSR_BUILD)/run_$(1).log; exit 1; }
 	@grep "tb_stn_csr: " $(CSR_BUILD)/run_$(1).log
 

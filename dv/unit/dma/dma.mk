@@ -15,12 +15,13 @@ TESTS += test-dma
 
 $(DMA_SIM): $(DMA_RTL) $(DMA_TB) dv/unit/dma/dma.mk
 	@mkdir -p $(DMA_BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) --binary -j 0 --timescale 1ns/1ps -Wno-UNUSEDPARAM --top-module tb_stn_dma \
+	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 0 --timescale 1ns/1ps -Wno-UNUSEDPARAM --top-module tb_stn_dma \
 	  -Mdir $(DMA_BUILD) -o Vtb_stn_dma $(DMA_RTL) $(DMA_TB) > $(DMA_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(DMA_BUILD)/build.log; exit 1; }
 
 test-dma: $(DMA_SIM)
-	$(DMA_SIM) +verilator+rand+reset+2 +verilator+seed+$(DMA_SEED) > $(DMA_BUILD)/test.log 2>&1; \
+	$(DMA_SIM) +verilator+rand+reset+2 +verilator+seed+$(DMA_SEED) +verilator+coverage+file+$(DMA_BUILD)/test.cov.dat \
+	  > $(DMA_BUILD)/test.log 2>&1; \
 	  status=$$?; cat $(DMA_BUILD)/test.log; \
 	  test $$status -eq 0 && grep -q '^[0-9]* passed, 0 failed$$' $(DMA_BUILD)/test.log
 

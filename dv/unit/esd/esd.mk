@@ -14,7 +14,7 @@ TESTS += test-esd
 $(ESD_SIM): $(ESD_RTL) $(ESD_PROPS) $(ESD_TB) rtl/prim/prim.f rtl/esd/esd.f $(ESD_DIR)/esd.mk \
   $(wildcard dv/model/*.svh)
 	@mkdir -p $(ESD_BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) --binary -j 2 --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED \
+	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 2 --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED \
 	  --top-module tb_stn_esd -Mdir $(ESD_BUILD)/obj -o ../Vtb_stn_esd +incdir+dv/model \
 	  $(ESD_RTL) $(ESD_PROPS) $(ESD_TB) > $(ESD_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(ESD_BUILD)/build.log; exit 1; }
@@ -23,7 +23,8 @@ $(ESD_SIM): $(ESD_RTL) $(ESD_PROPS) $(ESD_TB) rtl/prim/prim.f rtl/esd/esd.f $(ES
 # and no assertion error
 test-esd: $(ESD_SIM)
 	@result=0; for seed in $(ESD_SEEDS); do \
-	  $(ESD_SIM) $(ESD_RUN) +verilator+seed+$$seed +seed=$$seed > $(ESD_BUILD)/run_$$seed.log 2>&1; \
+	  $(ESD_SIM) $(ESD_RUN) +verilator+seed+$$seed +seed=$$seed \
+	    +verilator+coverage+file+$(ESD_BUILD)/run_$$seed.cov.dat > $(ESD_BUILD)/run_$$seed.log 2>&1; \
 	  status=$$?; echo "seed $$seed"; \
 	  grep "^CASE\|%Error\|passed, .* failed$$" $(ESD_BUILD)/run_$$seed.log | head -20; \
 	  test $$status -eq 0 && ! grep -q "%Error" $(ESD_BUILD)/run_$$seed.log && \

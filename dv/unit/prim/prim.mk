@@ -19,7 +19,7 @@ TESTS += test-prim
 # BUILDS
 $(PRIM_BUILD)/ram/Vtb: $(PRIM_RTL) rtl/prim/prim.f $(PRIM_RAM_TB)
 	@mkdir -p $(PRIM_BUILD)
-	$(VERILATOR) $(PRIM_VFLAGS) -Mdir $(PRIM_BUILD)/ram -o Vtb \
+	$(VERILATOR) $(PRIM_VFLAGS) $(COV_VFLAGS) -Mdir $(PRIM_BUILD)/ram -o Vtb \
 	  -f rtl/prim/prim.f $(PRIM_RAM_TB) --top-module tb_stn_ram > $(PRIM_BUILD)/ram.build.log
 
 # The same testbench on the macro tiling, with the PDK's functional SRAM models. The models
@@ -27,7 +27,7 @@ $(PRIM_BUILD)/ram/Vtb: $(PRIM_RTL) rtl/prim/prim.f $(PRIM_RAM_TB)
 $(PRIM_BUILD)/ram_macro/Vtb: $(PRIM_RTL) rtl/prim/prim.f $(PRIM_RAM_TB) $(PRIM_DIR)/tb_stn_ram_macro.vlt
 	@test -d "$(PRIM_SRAM_MODELS)" || { echo "PDK_ROOT does not hold the SG13G2 SRAM models"; exit 1; }
 	@mkdir -p $(PRIM_BUILD)
-	$(VERILATOR) $(PRIM_VFLAGS) -DSYNTHESIS -DFUNCTIONAL -Wno-DEFOVERRIDE -Mdir $(PRIM_BUILD)/ram_macro -o Vtb \
+	$(VERILATOR) $(PRIM_VFLAGS) $(COV_VFLAGS) -DSYNTHESIS -DFUNCTIONAL -Wno-DEFOVERRIDE -Mdir $(PRIM_BUILD)/ram_macro -o Vtb \
 	  $(PRIM_DIR)/tb_stn_ram_macro.vlt -y $(PRIM_SRAM_MODELS) \
 	  $(PRIM_SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 	  $(PRIM_SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
@@ -36,20 +36,21 @@ $(PRIM_BUILD)/ram_macro/Vtb: $(PRIM_RTL) rtl/prim/prim.f $(PRIM_RAM_TB) $(PRIM_D
 
 $(PRIM_BUILD)/fifo/Vtb: rtl/prim/stn_fifo.sv $(PRIM_DIR)/fifo_agent.sv $(PRIM_DIR)/tb_stn_fifo.sv $(PRIM_DIR)/tb_stn_fifo.vlt
 	@mkdir -p $(PRIM_BUILD)
-	$(VERILATOR) $(PRIM_VFLAGS) -Mdir $(PRIM_BUILD)/fifo -o Vtb $(PRIM_DIR)/tb_stn_fifo.vlt \
+	$(VERILATOR) $(PRIM_VFLAGS) $(COV_VFLAGS) -Mdir $(PRIM_BUILD)/fifo -o Vtb $(PRIM_DIR)/tb_stn_fifo.vlt \
 	  rtl/prim/stn_fifo.sv $(PRIM_DIR)/fifo_agent.sv $(PRIM_DIR)/tb_stn_fifo.sv \
 	  --top-module tb_stn_fifo > $(PRIM_BUILD)/fifo.build.log
 
 $(PRIM_BUILD)/clkgate/Vtb: rtl/prim/stn_clkgate.sv $(PRIM_DIR)/tb_stn_clkgate.sv
 	@mkdir -p $(PRIM_BUILD)
-	$(VERILATOR) $(PRIM_VFLAGS) -Mdir $(PRIM_BUILD)/clkgate -o Vtb \
+	$(VERILATOR) $(PRIM_VFLAGS) $(COV_VFLAGS) -Mdir $(PRIM_BUILD)/clkgate -o Vtb \
 	  rtl/prim/stn_clkgate.sv $(PRIM_DIR)/tb_stn_clkgate.sv \
 	  --top-module tb_stn_clkgate > $(PRIM_BUILD)/clkgate.build.log
 
 # RUNS
 # $(1) binary, $(2) log name, $(3) seed
 define prim_run
-	$(1) $(PRIM_RUN) +verilator+seed+$(3) > $(PRIM_BUILD)/$(2).log 2>&1 \
+	$(1) $(PRIM_RUN) +verilator+seed+$(3) +verilator+coverage+file+$(PRIM_BUILD)/$(2).cov.dat \
+	  > $(PRIM_BUILD)/$(2).log 2>&1 \
 	  || { tail -20 $(PRIM_BUILD)/$(2).log; exit 1; }
 	@grep " passed, " $(PRIM_BUILD)/$(2).log
 

@@ -10,12 +10,13 @@ TESTS += test-qpp
 $(QPP_TB): $(QPP_SOURCES) rtl/qpp/qpp.f dv/unit/qpp/tb_stn_qpp.sv dv/unit/qpp/qpp.mk \
   $(wildcard dv/model/*.sv dv/model/*.svh)
 	mkdir -p $(QPP_BUILD)/tb
-	$(VERILATOR) $(VFLAGS_COMMON) --binary -j 0 -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 0 -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
 	  --top-module tb_stn_qpp -Mdir $(QPP_BUILD)/tb \
 	  $(RTL_PKG) -f rtl/qpp/qpp.f +incdir+dv/model dv/model/stn_model_pkg.sv dv/unit/qpp/tb_stn_qpp.sv
 
 test-qpp: $(QPP_TB)
 	$(QPP_TB) +verilator+rand+reset+2 +verilator+seed+$(QPP_SEED) +seed=$(QPP_SEED) \
+	  +verilator+coverage+file+$(QPP_BUILD)/tb_stn_qpp.cov.dat \
 	  > $(QPP_BUILD)/tb_stn_qpp.log 2>&1; status=$$?; cat $(QPP_BUILD)/tb_stn_qpp.log; \
 	  test $$status -eq 0 && grep -q "^tb_stn_qpp: [1-9][0-9]* passed, 0 failed" $(QPP_BUILD)/tb_stn_qpp.log
 

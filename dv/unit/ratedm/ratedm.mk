@@ -16,19 +16,20 @@ RATEDM_DEPS := rtl/prim/prim.f rtl/ratedm/ratedm.f $(wildcard dv/model/*.svh)
 # Behavioural stream models with back-pressure and error injection
 $(RATEDM_BUILD)/Vtb: $(RATEDM_RTL) $(RATEDM_TB) $(RATEDM_DEPS)
 	@mkdir -p $(RATEDM_BUILD)
-	$(VERILATOR) $(RATEDM_VFLAGS) -Mdir $(RATEDM_BUILD)/obj -o ../Vtb $(RATEDM_RTL) $(RATEDM_TB) \
+	$(VERILATOR) $(RATEDM_VFLAGS) $(COV_VFLAGS) -Mdir $(RATEDM_BUILD)/obj -o ../Vtb $(RATEDM_RTL) $(RATEDM_TB) \
 	  --top-module tb_stn_ratedm > $(RATEDM_BUILD)/build.log 2>&1 || { tail -30 $(RATEDM_BUILD)/build.log; exit 1; }
 
 # The same testbench through stn_dma and an AXI4 memory of one-cycle latency, for the load budget
 $(RATEDM_BUILD)/Vtb_dma: $(RATEDM_RTL) $(shell cat rtl/dma/dma.f) $(RATEDM_TB) $(RATEDM_DEPS) rtl/dma/dma.f
 	@mkdir -p $(RATEDM_BUILD)
-	$(VERILATOR) $(RATEDM_VFLAGS) +define+RATEDM_DMA -Mdir $(RATEDM_BUILD)/obj_dma -o ../Vtb_dma \
+	$(VERILATOR) $(RATEDM_VFLAGS) $(COV_VFLAGS) +define+RATEDM_DMA -Mdir $(RATEDM_BUILD)/obj_dma -o ../Vtb_dma \
 	  $(RATEDM_RTL) $(shell cat rtl/dma/dma.f) $(RATEDM_TB) \
 	  --top-module tb_stn_ratedm > $(RATEDM_BUILD)/build_dma.log 2>&1 || { tail -30 $(RATEDM_BUILD)/build_dma.log; exit 1; }
 
 # $(1) binary, $(2) log name, $(3) seed
 define ratedm_run
-	$(1) $(RATEDM_RUN) +verilator+seed+$(3) +SEED=$(3) > $(RATEDM_BUILD)/$(2).log 2>&1 \
+	$(1) $(RATEDM_RUN) +verilator+seed+$(3) +SEED=$(3) +verilator+coverage+file+$(RATEDM_BUILD)/$(2).cov.dat \
+	  > $(RATEDM_BUILD)/$(2).log 2>&1 \
 	  || { grep -E "FAIL|Assertion|Error" $(RATEDM_BUILD)/$(2).log | head -20; tail -3 $(RATEDM_BUILD)/$(2).log; exit 1; }
 	@grep -E "MEASURE| passed, " $(RATEDM_BUILD)/$(2).log
 

@@ -18,7 +18,7 @@ TESTS += test-siso
 
 $(SISO_BUILD)/Vtb: $(SISO_RTL) rtl/siso/siso.f rtl/esd/esd.f $(wildcard dv/model/*) $(SISO_DIR)/tb_stn_siso.sv
 	@mkdir -p $(SISO_BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) --binary -j 2 --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED \
+	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 2 --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED \
 	  -Mdir $(SISO_BUILD)/obj -o ../Vtb +incdir+dv/model \
 	  $(SISO_RTL) $(SISO_MODEL) $(SISO_DIR)/tb_stn_siso.sv --top-module tb_stn_siso \
 	  > $(SISO_BUILD)/build.log 2>&1 || { tail -30 $(SISO_BUILD)/build.log; exit 1; }
@@ -39,7 +39,8 @@ endef
 # Each seed runs every case, and any failed check fails the target
 test-siso: $(SISO_BUILD)/Vtb
 	@for seed in $(SISO_SEEDS); do \
-	  $(SISO_BUILD)/Vtb $(SISO_RUN) +verilator+seed+$$seed +seed=$$seed > $(SISO_BUILD)/run_$$seed.log 2>&1 \
+	  $(SISO_BUILD)/Vtb $(SISO_RUN) +verilator+seed+$$seed +seed=$$seed \
+	    +verilator+coverage+file+$(SISO_BUILD)/run_$$seed.cov.dat > $(SISO_BUILD)/run_$$seed.log 2>&1 \
 	    || { tail -30 $(SISO_BUILD)/run_$$seed.log; exit 1; }; \
 	  grep "^CYCLES" $(SISO_BUILD)/run_$$seed.log | head -1; \
 	  grep " passed, " $(SISO_BUILD)/run_$$seed.log; \
