@@ -91,8 +91,8 @@ column and arm), so a line of ``stn_siso`` counts once however many engines
 and testbenches run it. Code in a generate branch that no build elaborates
 has no point and is not counted. The macro tiling of the RAM wrappers counts
 only because ``make test-prim`` elaborates it with ``SYNTHESIS`` defined.
-Verilator puts no point in package functions, so ``rtl/pkg`` and the
-functions of the unit packages are not measured.
+The data holds no point from a package, so ``rtl/pkg`` and the functions
+of the unit packages are not measured.
 
 Exclusions
 ----------
@@ -108,12 +108,13 @@ exclusion other than ``sim-only`` whose points were hit (it claims points
 that cannot count), and on a file whose points are all excluded, so no module
 or unit can be excluded whole.
 
-``returns`` is needed because Verilator 5.052 places the count of an ``if``
-or ``case`` arm after the arm's statements. An arm that leaves a function by
-``return`` is then never counted, although it runs. A function of three lines
-showed it: its ``return`` arm ran five times and counted zero. These arms are
-excluded, so they are not measured at all. Writing the result to a variable
-instead of returning from the arm would make them count.
+``returns`` is needed because Verilator 5.052 never counts an ``if`` or
+``case`` arm that leaves a function by ``return``, although the arm runs. A
+small function showed it: its ``return`` arm ran five times and counted zero,
+also with a statement ahead of the ``return``, while a ``?:`` in a ``return``
+counted as usual. These arms are excluded, so they are not measured at all.
+Writing the result to a variable instead of returning from the arm would make
+them count.
 
 A unit below 90% of lines or branches is named in the report with its reason
 from ``dv/coverage/unit_notes.txt`` (one line each, the unit and the reason).
@@ -175,8 +176,9 @@ total    1551 / 1555       99.7     1429 / 1436       99.5
 
 The exclusions removed 115 line and 93 branch points, most of them the
 assertion support code (74 points, 73 of them hit) and the arms that return
-(29 points). No unit is below 90%. The seven points that no test reaches are
-all reachable in the design:
+(29 points). No unit is below 90%. We read the RTL around each of the seven
+points that no test reaches and found nothing that rules them out, so they
+are left in as test gaps:
 
 ==================================== =========================================
 point                                what no test does

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Line and branch coverage per RTL unit, and the regression's cover points."""
 
 import argparse
 import fnmatch
@@ -109,20 +108,20 @@ def read_exclusions(path, points, spans):
         if not match or (match.group(3) and match.group(3) not in ARMS):
             fail(f"{path}:{number}: expected a file, the lines and a reason")
             continue
-        parts = [match.group(1), match.group(2), match.group(4)]
-        where, arm = match.group(2), match.group(3)
+        pattern, where, arm = match.group(1, 2, 3)
         rule = {"text": text, "points": 0, "hit": 0}
         rules.append(rule)
-        for name in (name for name in files if fnmatch.fnmatch(name, parts[0])):
+        for name in (name for name in files if fnmatch.fnmatch(name, pattern)):
             chosen = chosen_lines(where, Path(name).read_text().splitlines())
             if chosen is None:
                 fail(f"{path}:{number}: cannot read the lines {where}")
                 break
             for key, count in points.items():
                 # A statement arm is chosen by a return anywhere in its span
-                lines = spans[key] if where == "returns" else {key[1]}
-                if where == "returns" and key[4] not in ("if", "else", "elsif", "case"):
-                    continue
+                if where == "returns":
+                    lines = spans[key] if key[4] in ("if", "else", "elsif", "case") else set()
+                else:
+                    lines = {key[1]}
                 if key[0] == name and lines & chosen and (not arm or key[4] == arm) and key not in excluded:
                     excluded[key] = rule
                     rule["points"] += 1
