@@ -52,8 +52,10 @@ Both targets keep ``--assert``, and ``make test`` still fails on any failed
 test.
 
 Each unit and top-level run names its coverage file with
-``+verilator+coverage+file+``. The option does nothing in a plain build. A run
-that stops on an assertion writes no file, which only concerns the negative
+``+verilator+coverage+file+``. The option does nothing in a plain build. A
+run of the top-level simulator without it, by hand or from ``make energy``,
+writes ``coverage.dat`` in its working folder. A run that stops on an
+assertion writes no file, which only concerns the negative
 runs that expect the assertion. ``make coverage`` fails if a regression run
 left no file, unless that run is listed in
 ``dv/tests/cases/known_issues.list``, and it fails with the first unit test

@@ -49,16 +49,19 @@ test-top: $(TB_SIM)
 latency: $(TB_SIM)
 	@mkdir -p $(BUILD)/tb
 	$(TB_SIM) +TEST=latency +SEED=1 +JOBS=6 +verilator+seed+1 +verilator+rand+reset+2 \
-	  +STN_QPP_TABLE=$(TB_QPP) +LATENCY_FILE=$(BUILD)/tb/latency.txt | tee $(TB_OUT)/latency.log
+	  +STN_QPP_TABLE=$(TB_QPP) +LATENCY_FILE=$(BUILD)/tb/latency.txt \
+	  +verilator+coverage+file+$(TB_OUT)/latency.cov.dat | tee $(TB_OUT)/latency.log
 	$(TB_SIM) +TEST=latency_harq +SEED=1 +JOBS=6 +verilator+seed+1 +verilator+rand+reset+2 \
-	  +STN_QPP_TABLE=$(TB_QPP) +LATENCY_FILE=$(BUILD)/tb/latency.txt | tee $(TB_OUT)/latency_harq.log
+	  +STN_QPP_TABLE=$(TB_QPP) +LATENCY_FILE=$(BUILD)/tb/latency.txt \
+	  +verilator+coverage+file+$(TB_OUT)/latency_harq.cov.dat | tee $(TB_OUT)/latency_harq.log
 	@grep -q "TEST latency SEED 1: PASS" $(TB_OUT)/latency.log
 	@grep -q "TEST latency_harq SEED 1: PASS" $(TB_OUT)/latency_harq.log
 
 latency-enc: $(TB_SIM)
 	@mkdir -p $(BUILD)/tb
 	$(TB_SIM) +TEST=latency_enc +SEED=1 +JOBS=4 +verilator+seed+1 +verilator+rand+reset+2 \
-	  +STN_QPP_TABLE=$(TB_QPP) +LATENCY_FILE=$(BUILD)/tb/latency_enc.txt | tee $(TB_OUT)/latency_enc.log
+	  +STN_QPP_TABLE=$(TB_QPP) +LATENCY_FILE=$(BUILD)/tb/latency_enc.txt \
+	  +verilator+coverage+file+$(TB_OUT)/latency_enc.cov.dat | tee $(TB_OUT)/latency_enc.log
 	@grep -q "TEST latency_enc SEED 1: PASS" $(TB_OUT)/latency_enc.log
 
 TESTS += test-top
