@@ -2,7 +2,10 @@
 module stn_dma
   import stn_pkg::*;
   import stn_dma_pkg::*;
-(
+#(
+    parameter int unsigned RD_BUFFER_DEPTH[RD_STREAMS] = RD_BUFFER_BEATS,
+    parameter int unsigned WR_BUFFER_DEPTH[WR_STREAMS] = WR_BUFFER_BEATS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -143,7 +146,7 @@ module stn_dma
     assign rd_beat_valid[r] = r_valid_r && (r_id_r == RD_STREAM_ID[r]);
 
     stn_dma_rd_stream #(
-        .BUFFER_BEATS(RD_BUFFER_BEATS[r])
+        .BUFFER_BEATS(RD_BUFFER_DEPTH[r])
     ) u_rd_stream (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -249,7 +252,7 @@ module stn_dma
     assign wr_burst_sent[w] = w_load_last && (w_stream == STREAM_INDEX_W'(w));
 
     stn_dma_wr_stream #(
-        .BUFFER_BEATS(WR_BUFFER_BEATS[w])
+        .BUFFER_BEATS(WR_BUFFER_DEPTH[w])
     ) u_wr_stream (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),

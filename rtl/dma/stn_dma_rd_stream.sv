@@ -191,6 +191,11 @@ module stn_dma_rd_stream
   );
 
   // ASSERTIONS
+  // The request compares the burst length in the buffer's count width
+  if (BUFFER_BEATS < BURST_BEATS_MAX) begin : g_buffer_holds_burst
+    $error("BUFFER_BEATS must hold a whole burst");
+  end
+
 `ifndef SYNTHESIS
   logic [CREDIT_W-1:0] in_flight_r;  // beats requested and not yet received
 

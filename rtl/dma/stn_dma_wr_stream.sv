@@ -258,6 +258,11 @@ module stn_dma_wr_stream
   );
 
   // ASSERTIONS
+  // The request compares the burst length in the buffer's count width
+  if (BUFFER_BEATS < BURST_BEATS_MAX) begin : g_buffer_holds_burst
+    $error("BUFFER_BEATS must hold a whole burst");
+  end
+
 `ifndef SYNTHESIS
   logic [COUNT_W-1:0] claimed_r;  // buffered beats of issued bursts not yet sent
 
