@@ -299,6 +299,87 @@ module stn_qpp
   a_no_bank_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_collision);
 
+  // No lane names a position twice within one sequence, so the LANES x W positions of a
+  // sequence are all K of them. Tracking starts with a start in decoder 2, and only for a pair
+  // that the dispatch rule accepts, because an unchecked pair need not be a permutation.
+  function automatic logic pair_is_permutation(
+      input logic [K_W-1:0] block_size, input logic [QPP_F_W-1:0] f1, input logic [QPP_F_W-1:0] f2);
+    stn_qpp_prime_pkg::prime_set_t primes;
+    logic accepted;
+    accepted = stn_pkg::k_is_valid(block_size) && f1[0] && !f2[0];
+    primes   = stn_qpp_prime_pkg::odd_primes(stn_pkg::k_index(block_size));
+    for (int unsigned s = 0; s < stn_qpp_prime_pkg::PRIME_SLOTS; s++) begin
+      if (primes[s] != '0) begin
+        accepted = accepted && (32'(f2) % 32'(primes[s]) == 0) && (32'(f1) % 32'(primes[s]) != 0);
+      end
+    end
+    return accepted;
+  endfunction
+
+  logic             pair_accepted_r;
+  logic [K_MAX-1:0] fwd_named_r;
+  logic [K_MAX-1:0] fwd_named_nxt;
+  logic [K_MAX-1:0] bwd_named_r;
+  logic [K_MAX-1:0] bwd_named_nxt;
+  logic             fwd_tracked_r;
+  logic             bwd_tracked_r;
+  logic             fwd_repeat;
+  logic             bwd_repeat;
+  logic             bwd_restart;
+
+  assign bwd_restart = i_bwd_start || (bwd_window_first && bwd_window == last_window);
+
+  always_comb begin
+    fwd_named_nxt = fwd_restart ? '0 : fwd_named_r;
+    bwd_named_nxt = bwd_restart ? '0 : bwd_named_r;
+    fwd_repeat = 1'b0;
+    bwd_repeat = 1'b0;
+    for (int unsigned t = 0; t < LANES; t++) begin
+      fwd_repeat = fwd_repeat || fwd_named_nxt[fwd_pi_nxt[t]];
+      fwd_named_nxt[fwd_pi_nxt[t]] = 1'b1;
+      bwd_repeat = bwd_repeat || bwd_named_nxt[bwd_pi_nxt[t]];
+      bwd_named_nxt[bwd_pi_nxt[t]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_accepted_r <= 1'b0;
+    end else if (i_setup && !setup_busy) begin
+      pair_accepted_r <= pair_is_permutation(i_k, i_f1, i_f2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_setup) begin
+      fwd_tracked_r <= 1'b0;
+      bwd_tracked_r <= 1'b0;
+    end else begin
+      if (fwd_load) begin
+        fwd_tracked_r <= fwd_interleave_nxt && (fwd_tracked_r || i_fwd_start);
+      end
+      if (bwd_load) begin
+        bwd_tracked_r <= bwd_interleave_nxt && (bwd_tracked_r || i_bwd_start);
+      end
+    end
+    if (fwd_load && fwd_interleave_nxt) begin
+      fwd_named_r <= fwd_named_nxt;
+    end
+    if (bwd_load && bwd_interleave_nxt) begin
+      bwd_named_r <= bwd_named_nxt;
+    end
+  end
+
+  a_fwd_permutation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(pair_accepted_r && fwd_load && fwd_interleave_nxt && (fwd_tracked_r || i_fwd_start)) ||
+      !fwd_repeat);
+
+  a_bwd_permutation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(pair_accepted_r && bwd_load && bwd_interleave_nxt && (bwd_tracked_r || i_bwd_start)) ||
+      !bwd_repeat);
+
   // Every lane of a valid pair lands on the row of lane 0
   for (genvar t = 1; t < LANES; t++) begin : g_common_row
     a_fwd_common_row :
