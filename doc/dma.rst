@@ -236,5 +236,132 @@ read, a read drain that ends early, beats offered while draining, a write
 error ignored, a write drain that does not wait for responses, an ungated
 ARVALID, AWVALID or WVALID in reset, a fixed-priority arbiter, a wrong WLAST,
 wrong first-beat strobes, a buffer read without room, a write drain that flushes
-claimed beats, and a burst that crosses 4 KB. Coverage and formal runs have not
-been made for this unit.
+claimed beats, and a burst that crosses 4 KB. Coverage runs have not been made
+for this unit.
+
+Formal checks
+~~~~~~~~~~~~~
+
+The stream properties are written once, as concurrent assertions in the
+checker ``dv/formal/dma/stn_dma_props.sv``. The same file binds the checker
+into every ``stn_dma`` of ``make test-dma`` and of the top-level testbench,
+and the formal harness instantiates it. The checker watches only the ports of
+``stn_dma`` and its two grant vectors, and it keeps per stream the command's
+beat count, the beats asked for on AR and accepted on AW, the R beats and B
+responses of the stream's ID, the beats handed over, and whether an error
+response or an abort came during the command.
+
+======================= =========================================================
+property                the checker asserts
+======================= =========================================================
+``p_reads_outstanding`` read bursts accepted on AR and not ended by RLAST, plus a
+                        burst waiting in the AR register, never exceed eight
+``p_rd_start_clean``    a read command starts with no burst of its ID on the bus
+                        or in the AR register
+``p_rd_request_in_command``
+                        an AR burst of a stream falls inside its running command
+                        and never asks for more beats than the command has
+``p_rd_take_received``  every beat handed to the client was received with the
+                        stream's ID during the command, and the client never gets
+                        more beats than it received or than the command has
+``p_rd_watched_beat``   the n-th beat handed over carries the data of the n-th R
+                        beat of that ID in the command (n any index in a proof,
+                        a pseudo-random one per command in simulation)
+``p_rd_last``           ``o_rd_last`` marks exactly the command's last beat
+``p_rd_done_drained``   at done no burst of the stream is left on the bus
+``p_rd_done_complete``  a done without error or abort has handed over every beat
+``p_rd_error_own``      ``o_rd_err`` at done is high exactly when an error
+                        response with the stream's ID came during the command
+``p_rd_error_stops``    from the second cycle after such a response the stream
+                        hands over no beat and gets no AR grant
+``p_wr_start_clean``    a write command starts with no response of its ID owed
+                        and no burst of its ID in the AW register
+``p_wr_take_in_command``
+                        the client hands over no more beats than the command has
+``p_wr_address_buffered``
+                        an AW burst covers only beats the client already handed
+                        over
+``p_wr_done_answered``  at done every burst of the command has had its response
+``p_wr_done_complete``  a done without error or abort has put every beat under
+                        an AW burst
+``p_wr_error_own``      ``o_wr_err`` at done is high exactly when an error
+                        response with the stream's ID came during the command
+``p_wr_error_stops``    from the second cycle after such a response the stream
+                        gets no AW grant
+======================= =========================================================
+
+Together these say that every R beat reaches the stream whose ID it carries,
+that a write response is counted by the stream that issued the burst and by no
+other, and that an error response ends the command of the stream that received
+it and touches no other stream.
+
+``make formal-dma`` runs ``dv/formal/dma/dma.sby`` with SymbiYosys and fails
+unless every task ends in PASS. The harness ``dv/formal/dma/stn_dma_formal.sv``
+puts ``stn_dma`` between free clients and a free AXI4 subordinate, in reset in
+cycle 0 and out of reset from then on.
+
+* Clients give commands of 1 to 65,535 bytes at any address, and every other
+  client input (ready, valid, write data, abort) is free in every cycle.
+* ARREADY, AWREADY and WREADY are free. An R beat may carry any ID that has an
+  accepted burst without its RLAST, follows the bursts of that ID in order
+  with RLAST on the last beat of each, and carries any data and any of OKAY,
+  SLVERR and DECERR. IDs interleave freely.
+* A B response may carry any ID with an accepted burst that has not had its
+  response, in any order, with OKAY, SLVERR or DECERR. The harness does not
+  hold a response back until the burst's last W beat, so it allows more than
+  AXI4 does, and the proofs hold for the AXI4 case too.
+* RREADY and BREADY are high whenever the block is out of reset, so the rules
+  that VALID holds until READY and the payload stays stable are met on R and B
+  without further assumptions. The peers send nothing in the reset cycle.
+
+The proofs use k-induction. The harness asserts invariants of its own next
+to the properties and proves them together, so the induction step starts only
+from states that satisfy them. For the outstanding bound these are the
+design's count against the bus (it leads by the burst in the AR register and
+trails by the RLAST in the R register), its limit of eight, the subordinate's
+queued bursts against the bus count, and a read stream's ID on every AR.
+Every task runs with the product's buffer sizes. ``stn_dma`` takes the buffer
+depths as the parameters ``RD_BUFFER_DEPTH`` and ``WR_BUFFER_DEPTH``, whose
+defaults are the sizes in the table above, so a harness can shrink them. A
+stream stops elaboration with an error if its buffer is smaller than a
+16-beat burst, because its request compares the burst length in the width of
+the buffer's count. A first run with 4-beat write buffers found exactly that
+truncation (an 8-beat burst granted with nothing buffered), which the product
+sizes cannot reach.
+
+=============== ============================ ============ ============== ======
+task            properties                   engine       method         result
+=============== ============================ ============ ============== ======
+``outstanding`` ``p_reads_outstanding``      smtbmc yices k-induction,   pass
+                                                          2 steps
+``cover``       eight reads outstanding with smtbmc yices cover, 20      pass
+                a ninth burst requested, a                steps
+                read and a write done with
+                error, a clean read and a
+                clean write of more than one
+                beat
+``reads``       every ``p_rd_`` property     smtbmc yices k-induction,   not
+                except the watched beat                   1 step         decided
+``writes``      every ``p_wr_`` property     smtbmc yices k-induction,   not
+                                                          1 step         decided
+=============== ============================ ============ ============== ======
+
+``make formal-dma`` runs ``outstanding`` and ``cover``. Both pass, the first
+in about 3 s and the second in about 15 s of CPU time (16.7 s for the whole
+target, 66 s of wall time on a machine shared with other jobs). The cover
+points are all reached by step 10.
+
+``make formal-dma-streams`` runs ``reads`` and ``writes`` outside CI and
+fails. Their invariants cover each stream's credits against its buffer and
+the beats still owed by the subordinate, each command's progress counters
+against the checker's counts, the W order queue against the write streams'
+claims, the error and abort flags against the stream state, and the bounds of
+every buffer and queue. With them, the solver found no counterexample to the
+induction step but did not finish within 15 minutes, neither for all streams
+at the product sizes nor for one stream at 16-beat buffers, and a bounded run
+of one read stream did not get past step 10 in that time. So these
+properties rest on simulation for now: the checker is bound into
+``make test-dma`` and the top-level testbench, and ``make test-dma`` passes
+with it on seeds 1 to 4. ``p_rd_watched_beat`` has no proof task at all, and
+the order of the beats a stream hands over is checked by simulation only.
+

@@ -57,3 +57,4 @@ latency-enc: $(TB_SIM)
 	@grep -q "TEST latency_enc SEED 1: PASS" $(TB_OUT)/latency_enc.log
 
 TESTS += test-top
+TB_SOURCES += dv/formal/dma/stn_dma_props.sv

@@ -1,0 +1,41 @@
+[tasks]
+outstanding
+cover
+reads
+writes
+
+[options]
+outstanding: mode prove
+outstanding: depth 2
+cover: mode cover
+cover: depth 20
+reads: mode prove
+reads: depth 1
+reads: timeout 1800
+writes: mode prove
+writes: depth 1
+writes: timeout 1800
+
+[engines]
+smtbmc yices
+
+[script]
+outstanding: read_slang -DSYNTHESIS -DFORMAL -G FULL_SIZE=1 -G CHECK_READS=0 -G CHECK_WRITES=0 -G OUTSTANDING_LEMMAS=1 stn_pkg.sv stn_prim_pkg.sv stn_ram_2p.sv stn_fifo.sv stn_dma_pkg.sv stn_dma_buffer.sv stn_dma_arbiter.sv stn_dma_rd_stream.sv stn_dma_wr_stream.sv stn_dma.sv stn_dma_props.sv stn_dma_formal.sv --top stn_dma_formal
+cover: read_slang -DSYNTHESIS -DFORMAL -G FULL_SIZE=1 -G COVERS=1 stn_pkg.sv stn_prim_pkg.sv stn_ram_2p.sv stn_fifo.sv stn_dma_pkg.sv stn_dma_buffer.sv stn_dma_arbiter.sv stn_dma_rd_stream.sv stn_dma_wr_stream.sv stn_dma.sv stn_dma_props.sv stn_dma_formal.sv --top stn_dma_formal
+reads: read_slang -DSYNTHESIS -DFORMAL -G FULL_SIZE=1 -G CHECK_WRITES=0 -G CHECK_DATA=0 -G READ_LEMMAS=3'b111 stn_pkg.sv stn_prim_pkg.sv stn_ram_2p.sv stn_fifo.sv stn_dma_pkg.sv stn_dma_buffer.sv stn_dma_arbiter.sv stn_dma_rd_stream.sv stn_dma_wr_stream.sv stn_dma.sv stn_dma_props.sv stn_dma_formal.sv --top stn_dma_formal
+writes: read_slang -DSYNTHESIS -DFORMAL -G FULL_SIZE=1 -G CHECK_READS=0 -G WRITE_LEMMAS=3'b111 stn_pkg.sv stn_prim_pkg.sv stn_ram_2p.sv stn_fifo.sv stn_dma_pkg.sv stn_dma_buffer.sv stn_dma_arbiter.sv stn_dma_rd_stream.sv stn_dma_wr_stream.sv stn_dma.sv stn_dma_props.sv stn_dma_formal.sv --top stn_dma_formal
+prep -top stn_dma_formal
+
+[files]
+rtl/pkg/stn_pkg.sv
+rtl/prim/stn_prim_pkg.sv
+rtl/prim/stn_ram_2p.sv
+rtl/prim/stn_fifo.sv
+rtl/dma/stn_dma_pkg.sv
+rtl/dma/stn_dma_buffer.sv
+rtl/dma/stn_dma_arbiter.sv
+rtl/dma/stn_dma_rd_stream.sv
+rtl/dma/stn_dma_wr_stream.sv
+rtl/dma/stn_dma.sv
+dv/formal/dma/stn_dma_props.sv
+dv/formal/dma/stn_dma_formal.sv
