@@ -184,22 +184,85 @@ and the expected check answer from a brute-force permutation test.
 * After a reset in mid-sequence and a setup, a forward step with no start
   moves the forward lanes on by one stage.
 
-``make formal-qpp`` runs ``dv/formal/qpp/qpp.sby`` with SymbiYosys (smtbmc
-with bitwuzla). The harness ``stn_qpp_formal`` runs ``stn_qpp`` from reset
-through setup and one full forward and backward sequence of decoder 2. It
-asserts four distinct banks in every cycle, keeps a seen bit per position,
-asserts that no position is named twice and that all K are named after W
-stages. The runs are bounded, and each depth covers the whole sequence from
-reset (the last check falls at step 131 for K = 40 and 133 for K = 48).
+Formal proof
+~~~~~~~~~~~~
 
-=========== ================================================== ===== ======
-task        pair                                               depth result
-=========== ================================================== ===== ======
-``k40``     K = 40, (3, 10), also asserts the check accepts it 135   pass
-``k48``     K = 48, (7, 12), also asserts the check accepts it 137   pass
-``k40_any`` K = 40, any f1 and f2 below K accepted by           135   pass
-            ``stn_qpp_check``
-=========== ================================================== ===== ======
+``make formal-qpp`` runs ``dv/formal/qpp/qpp.sby`` with SymbiYosys, one task
+per K and kind of pair, and fails unless every task ends in PASS. The harness
+``dv/formal/qpp/stn_qpp_formal.sv`` holds ``stn_qpp`` (four lanes) and
+``stn_qpp_check`` in reset in cycle 0 and gives ``i_setup`` and ``i_start``
+in cycle 1. In the cycle of ``o_setup_done`` (cycle 119) it starts the
+forward and the backward lanes together with ``i_interleave`` high, as in
+decoder 2, and from then on steps both lane sets once per cycle, so stage
+``j`` is presented in cycle ``120 + j``.
 
-Each task takes under two minutes. A run with (3, 2) at K = 40 and the
-check assertion taken out fails on the seen bits, as it should.
+In every cycle that presents a stage the harness asserts
+
+* four different forward banks, four different backward banks and
+  ``o_collision`` low,
+* both rows below W and ``o_fwd_row_nat`` equal to ``j``,
+* that neither lane set names a (bank, row) it has named before (one seen bit
+  per position and lane set),
+* for a fixed pair, that lane ``t`` names ``pi(tW + j)`` forward and
+  ``pi(tW + W - 1 - j)`` backward, as ``bank W + row``, with pi taken from a
+  table that the harness evaluates directly from ``(f1 i + f2 i^2) mod K`` at
+  elaboration.
+
+After W stages it asserts that each lane set has named all K positions, so
+the four lanes of each set have walked a permutation of 0 to K - 1 between
+them. For a fixed pair the harness also asserts that ``stn_qpp_check``
+accepts it. In the ``_any`` tasks f1 and f2 are free inputs below K, f1 not
+zero, and are assumed to pass ``stn_qpp_check``. Those tasks therefore cover
+every pair that dispatch lets through at that K: 64 pairs at K = 40, 128 at
+48, 96 at 56 and 1,024 at 64.
+
+The runs are bounded (bounded model check from reset). At these K, W is at
+most 32, so a segment is a single window, and one whole sequence is stages 0
+to W - 1 forward and W - 1 down to 0 backward. The unit presents it in
+cycles 120 to 119 + W, and the check that all K positions were named falls
+in cycle 120 + W. Each task therefore runs 121 + W steps, and in its last
+step the harness asserts that the sequence has ended, so a depth that is too
+short fails instead of passing.
+
+=========== ====== ============ ===================== ===== ====== ==========
+task        K      pair         engine                depth result CPU time
+=========== ====== ============ ===================== ===== ====== ==========
+``k40``     40     (3, 10)      abc bmc3              131   pass   22 s
+``k48``     48     (7, 12)      abc bmc3              133   pass   22 s
+``k56``     56     (19, 42)     abc bmc3              135   pass   19 s
+``k64``     64     (7, 16)      abc bmc3              137   pass   17 s
+``k40_any`` 40     any accepted smtbmc with bitwuzla  131   pass   73 s
+``k48_any`` 48     any accepted smtbmc with bitwuzla  133   pass   92 s
+``k56_any`` 56     any accepted smtbmc with bitwuzla  135   pass   90 s
+``k64_any`` 64     any accepted smtbmc with bitwuzla  137   pass   103 s
+=========== ====== ============ ===================== ===== ====== ==========
+
+The pairs are those of the LTE table (3GPP TS 36.212, Table 5.1.3-3). The
+CPU times (user and system) were measured with two tasks at a time, on a
+machine shared with other jobs. Together they come to 437 s, so with four
+tasks at a time (``QPP_FORMAL_JOBS``, default 4) ``make formal-qpp`` should
+take about two to three minutes on a free machine. On the shared machine one
+run of the target took 14 minutes of wall time and 451 s of CPU time. A run
+of ``k40`` with the pair (3, 2), which is not a permutation, fails in step 14
+on the assertion that ``stn_qpp_check`` accepts the pair.
+
+The proof does not reach the following, which ``make test-qpp`` covers by
+simulation on every K of the table:
+
+* K above 128, where W is above 32 and the backward lanes jump between
+  windows through the window anchors,
+* the first decoder (``i_interleave`` low), the wrap after the last stage,
+  and one lane.
+
+The two lane sets start together here, while the decoder starts the
+backward set later. They share only the setup outputs and ``o_collision``,
+so the offset does not change either sequence.
+
+The properties of the proof are also concurrent assertions in ``stn_qpp``,
+so every Verilator test that contains the unit checks them: no bank
+collision, every lane on lane 0's row, and for a pair that passes the
+dispatch rule (the rule of ``stn_qpp_check``, evaluated in the assertion
+code) no position named twice within one forward or one backward sequence of
+decoder 2. With four lanes of W stages each, that last one means every
+sequence names all K positions. ``make test-qpp`` runs them on every K and
+pair of the table, including the K above 128 that the proof leaves out.

@@ -2,11 +2,13 @@
 module stn_qpp_formal
   import stn_pkg::K_W;
   import stn_pkg::QPP_F_W;
+  import stn_pkg::WIN_LEN;
 #(
     parameter int unsigned K = 40,
     parameter int unsigned F1 = 3,
     parameter int unsigned F2 = 10,
-    parameter bit ANY_PAIR = 1'b0  // f1 and f2 free, limited to pairs that pass stn_qpp_check
+    parameter bit ANY_PAIR = 1'b0,  // f1 and f2 free, limited to pairs that pass stn_qpp_check
+    parameter int unsigned DEPTH = 140  // steps of the bounded run, as in the task
 ) (
     input logic               i_clk,
     input logic [QPP_F_W-1:0] i_f1,
@@ -17,6 +19,24 @@ module stn_qpp_formal
   localparam int unsigned SEG_LEN = K / LANES;
   localparam int unsigned ROW_BITS = 11;
   localparam int unsigned COUNT_W = 8;
+
+  // Reference interleaver of the fixed pair, evaluated directly at elaboration
+  typedef int unsigned position_table_t[K];
+
+  function automatic position_table_t qpp_table();
+    position_table_t positions;
+    for (int unsigned i = 0; i < K; i++) begin
+      positions[i] = (F1 * i + F2 * i * i) % K;
+    end
+    return positions;
+  endfunction
+
+  localparam position_table_t PI = qpp_table();
+
+  // The backward check assumes one window per segment
+  if (SEG_LEN > WIN_LEN || DEPTH >= (1 << COUNT_W)) begin : g_harness_limits
+    $error("harness needs K <= 128 and a depth below 256");
+  end
 
   // Initial values are allowed here because the harness is never synthesized
   logic [COUNT_W-1:0] cycle_r = '0;
@@ -120,6 +140,11 @@ module stn_qpp_formal
           assert (bwd_bank[t] != bwd_bank[u]);
         end
         assert (32'(fwd_row) < SEG_LEN && 32'(bwd_row) < SEG_LEN);
+        if (!ANY_PAIR) begin
+          assert (32'(fwd_bank[t]) * SEG_LEN + 32'(fwd_row) == PI[t*SEG_LEN+32'(stage_r)]);
+          assert (32'(bwd_bank[t]) * SEG_LEN + 32'(bwd_row) ==
+                  PI[t*SEG_LEN+SEG_LEN-1-32'(stage_r)]);
+        end
         assert (!fwd_seen_r[32'(fwd_bank[t])*SEG_LEN+32'(fwd_row)]);
         assert (!bwd_seen_r[32'(bwd_bank[t])*SEG_LEN+32'(bwd_row)]);
         fwd_seen_r[32'(fwd_bank[t])*SEG_LEN+32'(fwd_row)] <= 1'b1;
@@ -127,10 +152,13 @@ module stn_qpp_formal
       end
     end
 
-    // Every position once after W stages
+    // Every position once after W stages, and the run is long enough to get there
     if (stage_r == COUNT_W'(SEG_LEN)) begin
       assert (&fwd_seen_r);
       assert (&bwd_seen_r);
+    end
+    if (cycle_r == COUNT_W'(DEPTH - 1)) begin
+      assert (stage_r == COUNT_W'(SEG_LEN));
     end
   end
 

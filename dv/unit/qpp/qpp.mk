@@ -19,7 +19,18 @@ test-qpp: $(QPP_TB)
 	  > $(QPP_BUILD)/tb_stn_qpp.log 2>&1; status=$$?; cat $(QPP_BUILD)/tb_stn_qpp.log; \
 	  test $$status -eq 0 && grep -q "^tb_stn_qpp: [1-9][0-9]* passed, 0 failed" $(QPP_BUILD)/tb_stn_qpp.log
 
-# Formal proof of the forward sequence at K = 40 and 48, outside the test target
+# Bounded proofs of the lane sequences at the smallest K of the LTE table, outside the test
+# target. Every task must end in PASS, so a counterexample, an error or a time-out fails it.
+QPP_FORMAL := $(QPP_BUILD)/formal
+QPP_FORMAL_TASKS := k40 k48 k56 k64 k40_any k48_any k56_any k64_any
+QPP_FORMAL_JOBS ?= 4
+
 formal-qpp:
-	mkdir -p $(QPP_BUILD)/formal
-	sby -f --prefix $(QPP_BUILD)/formal/qpp dv/formal/qpp/qpp.sby
+	@rm -rf $(QPP_FORMAL) && mkdir -p $(QPP_FORMAL)
+	sby -f -j $(QPP_FORMAL_JOBS) --prefix $(QPP_FORMAL)/qpp dv/formal/qpp/qpp.sby $(QPP_FORMAL_TASKS) \
+	  > $(QPP_FORMAL)/sby.log 2>&1; status=$$?; \
+	  grep "summary: Elapsed clock\|DONE" $(QPP_FORMAL)/sby.log; \
+	  for task in $(QPP_FORMAL_TASKS); do \
+	    grep -q "^PASS" $(QPP_FORMAL)/qpp_$$task/status 2>/dev/null || \
+	      { echo "formal-qpp: $$task did not pass"; exit 1; }; \
+	  done; exit $$status
