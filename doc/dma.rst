@@ -358,8 +358,9 @@ against the checker's counts, the W order queue against the write streams'
 claims, the error and abort flags against the stream state, and the bounds of
 every buffer and queue. With them, the solver found no counterexample to the
 induction step but did not finish within 15 minutes, neither for all streams
-at the product sizes nor for one stream at 16-beat buffers, and a bounded run
-of one read stream did not get past step 10 in that time. So these
+at the product sizes nor for one stream at 16-beat buffers. A bounded run of
+one read stream at 16-beat buffers reached step 11 in 10 minutes, and abc pdr
+on one write stream did not finish in 10 minutes either. So these
 properties rest on simulation for now: the checker is bound into
 ``make test-dma`` and the top-level testbench, and ``make test-dma`` passes
 with it on seeds 1 to 4. ``p_rd_watched_beat`` has no proof task at all, and
