@@ -20,10 +20,12 @@ $(RATEDM_BUILD)/Vtb: $(RATEDM_RTL) $(RATEDM_TB) $(RATEDM_DEPS)
 	  --top-module tb_stn_ratedm > $(RATEDM_BUILD)/build.log 2>&1 || { tail -30 $(RATEDM_BUILD)/build.log; exit 1; }
 
 # The same testbench through stn_dma and an AXI4 memory of one-cycle latency, for the load budget
-$(RATEDM_BUILD)/Vtb_dma: $(RATEDM_RTL) $(shell cat rtl/dma/dma.f) $(RATEDM_TB) $(RATEDM_DEPS) rtl/dma/dma.f
+RATEDM_DMA_PROPS := dv/formal/dma/stn_dma_props.sv
+
+$(RATEDM_BUILD)/Vtb_dma: $(RATEDM_RTL) $(shell cat rtl/dma/dma.f) $(RATEDM_TB) $(RATEDM_DEPS) rtl/dma/dma.f $(RATEDM_DMA_PROPS)
 	@mkdir -p $(RATEDM_BUILD)
 	$(VERILATOR) $(RATEDM_VFLAGS) $(COV_VFLAGS) +define+RATEDM_DMA -Mdir $(RATEDM_BUILD)/obj_dma -o ../Vtb_dma \
-	  $(RATEDM_RTL) $(shell cat rtl/dma/dma.f) $(RATEDM_TB) \
+	  $(RATEDM_RTL) $(shell cat rtl/dma/dma.f) $(RATEDM_DMA_PROPS) $(RATEDM_TB) \
 	  --top-module tb_stn_ratedm > $(RATEDM_BUILD)/build_dma.log 2>&1 || { tail -30 $(RATEDM_BUILD)/build_dma.log; exit 1; }
 
 # $(1) binary, $(2) log name, $(3) seed
