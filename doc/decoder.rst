@@ -225,6 +225,42 @@ decided in an earlier half-iteration of the decoder or earlier in this one.
 Stages ``k + 1`` and ``k + 2`` count only with decisions of earlier
 half-iterations.
 
+Known start state
+~~~~~~~~~~~~~~~~~
+
+Both constituent encoders start in state 0, so stage ``k = 0`` of either
+decoder is known to be in state 0. In a half-iteration with decisions, stage 0
+counts as a decided stage ``k - 1`` or ``k - 2`` with ``D_0 = 0`` in the
+possible sets of stages 1 and 2 (engine 0, local stages 1 and 2). Their sets
+are therefore:
+
+* ``P_1 = F_1(0) & B_1(D_2) & B_2(D_3)``, with ``F_1(0) = {0, 4}``,
+* ``P_2 = F_2(0) & B_1(D_3) & B_2(D_4)``, with ``F_2(0) = {0, 2, 4, 6}``.
+
+The ``B`` terms are formed as in section "Possible states" and are left out
+when their stage is not decided in an earlier half-iteration. Stage 1 is never
+decided, so ``P_2`` has no ``F_1(D_1)`` term. The rule holds in every
+half-iteration with decisions, the decoder's first included, whether or not
+any other stage is decided. A half-iteration without decisions has no decided
+stage at all, so every ``P_k`` holds all eight states.
+
+Stage 0 is not decided in any other sense. ``D_0`` stays undecided in the
+decoder's decided states, stage 0 is never accepted, its four bits in
+decided-state word 0 are written as zero, its forward metrics are written and
+read like those of any undecided stage, and it gives no decided bit. ``P_0``
+is formed by the rule of section "Possible states" alone.
+
+The rule has two effects, both only in engine 0:
+
+* a candidate at stage 2 in an odd state (1, 3, 5 or 7) is rejected,
+* when stage 1 or 2 is not decided, the vector of section "Forward metrics
+  used by the backward unit" holds every state outside ``P_1`` or ``P_2`` at
+  ``min(alpha_k(s), -128)``. At stage 1 these are states 1, 2, 3, 5, 6 and 7
+  at least, and at stage 2 the odd states at least. This changes the
+  extrinsics of stages 1 and 2 (positions 1 and 2 for decoder 1, ``pi(1)``
+  and ``pi(2)`` for decoder 2) in half-iterations with decisions even when no
+  stage is decided.
+
 Decision
 ~~~~~~~~
 
