@@ -15,6 +15,7 @@ module stn_esd
     input  logic        [ ESD_THRESH_W-1:0] i_thresh,
     input  logic                            i_decide,
     input  logic                            i_read,
+    input  logic                            i_origin,
     // forward stream
     input  logic                            i_fwd_valid,
     input  metric_vec_t                     i_fwd_alpha,
@@ -80,6 +81,7 @@ module stn_esd
   logic [ESD_THRESH_W-1:0] thresh_r;
   logic decide_r;
   logic read_r;
+  logic origin_r;  // stage 0 is the block's known start state
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -88,12 +90,14 @@ module stn_esd
       thresh_r  <= '0;
       decide_r  <= 1'b0;
       read_r    <= 1'b0;
+      origin_r  <= 1'b0;
     end else if (i_start) begin
       dec_r     <= i_dec;
       seg_len_r <= i_seg_len;
       thresh_r  <= i_thresh;
       decide_r  <= i_decide;
       read_r    <= i_read;
+      origin_r  <= i_origin && i_decide;
     end
   end
 
@@ -200,12 +204,22 @@ module stn_esd
   assign old_plus1  = old_entry(stage_wide + (SEG_W + 2)'(1), seg_len_r, read_r, slot_r);
   assign old_plus2  = old_entry(stage_wide + (SEG_W + 2)'(2), seg_len_r, read_r, slot_r);
 
+  // Engine 0 counts stage 0 as decided in state 0 for stages 1 and 2. The
+  // term sits outside the acceptance loop, like the other old terms.
+  logic origin_minus1;
+  logic origin_minus2;
+
+  assign origin_minus1 = origin_r && (stage_r == SEG_W'(1));
+  assign origin_minus2 = origin_r && (stage_r == SEG_W'(2));
+
   always_comb begin
     possible_old = '1;
     if (old_minus2.decided) possible_old &= forward_two(old_minus2.state[2]);
     if (old_minus1.decided) possible_old &= forward_one(old_minus1.state);
     if (old_plus1.decided) possible_old &= backward_one(old_plus1.state[1:0]);
     if (old_plus2.decided) possible_old &= backward_two(old_plus2.state[0]);
+    if (origin_minus2) possible_old &= forward_two(1'b0);
+    if (origin_minus1) possible_old &= forward_one('0);
   end
 
   // CANDIDATE
@@ -517,6 +531,10 @@ module stn_esd
   a_reachable_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_fwd_valid && decided && prev2_decided_r) || reach_two);
+
+  a_reachable_origin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_fwd_valid && decided && origin_minus2) || !decided_state[0]);
 
   a_bit_agrees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !bit_found || bit_next_ok);

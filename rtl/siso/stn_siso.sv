@@ -213,6 +213,7 @@ module stn_siso
       .i_thresh        (i_esd_thresh),
       .i_decide        (i_esd_decide),
       .i_read          (i_esd_read),
+      .i_origin        (FIRST),
       .i_fwd_valid     (rec_valid),
       .i_fwd_alpha     (rec_alpha),
       .o_fwd_write     (esd_write),

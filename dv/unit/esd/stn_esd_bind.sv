@@ -9,6 +9,7 @@ bind stn_esd stn_esd_props u_esd_props (
     .i_thresh        (i_thresh),
     .i_decide        (i_decide),
     .i_read          (i_read),
+    .i_origin        (i_origin),
     .i_fwd_valid     (i_fwd_valid),
     .i_fwd_alpha     (i_fwd_alpha),
     .o_fwd_write     (o_fwd_write),

@@ -19,6 +19,7 @@ module stn_esd_props
     input logic [ ESD_THRESH_W-1:0] i_thresh,
     input logic                     i_decide,
     input logic                     i_read,
+    input logic                     i_origin,
     input logic                     i_fwd_valid,
     input metric_vec_t              i_fwd_alpha,
     input logic                     o_fwd_write,
@@ -87,6 +88,7 @@ module stn_esd_props
   logic [     ESD_THRESH_W-1:0] thresh_r;
   logic                         decide_r;
   logic                         read_r;
+  logic                         origin_r;  // stage 0 counts as decided in state 0
   logic                         streaming_r;  // stages of the pass still to come
   logic                         pass_valid_r;  // the pass started after the last reset or flush
   logic                         pass_whole_r;  // every stage of the pass was seen
@@ -235,6 +237,7 @@ module stn_esd_props
       thresh_r <= i_thresh;
       decide_r <= i_decide;
       read_r <= i_read;
+      origin_r <= i_origin;
       streaming_r <= 1'b1;
       pass_valid_r <= 1'b1;
       pass_whole_r <= 1'b0;
@@ -263,8 +266,14 @@ module stn_esd_props
           streaming_r <= 1'b0;
           pass_whole_r <= 1'b1;
         end
-        last1_decided_r <= o_fwd_decided;
-        last1_state_r <= o_fwd_state;
+        // the known start state stands in for stage 0 of engine 0
+        if (origin_r && decide_r && stage_r == '0) begin
+          last1_decided_r <= 1'b1;
+          last1_state_r <= '0;
+        end else begin
+          last1_decided_r <= o_fwd_decided;
+          last1_state_r <= o_fwd_state;
+        end
         last2_decided_r <= last1_decided_r;
         last2_state_r <= last1_state_r;
         if (o_fwd_accept) begin

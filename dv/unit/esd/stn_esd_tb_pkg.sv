@@ -169,10 +169,11 @@ package stn_esd_tb_pkg;
     stn_rng rng;
     int     path[];
 
-    function new(longint unsigned seed, int w);
+    // first_state >= 0 fixes the state of stage 0
+    function new(longint unsigned seed, int w, int first_state = -1);
       rng  = new(seed);
       path = new[w];
-      path[0] = range(0, 7);
+      path[0] = (first_state >= 0) ? first_state : range(0, 7);
       for (int j = 1; j < w; j++) path[j] = 4 * range(0, 1) + (path[j-1] >> 1);
     endfunction
 
@@ -212,6 +213,7 @@ package stn_esd_tb_pkg;
   class esd_segment_ref;
     int w;
     int words;
+    bit origin;  // engine 0, stage 0 is the known start state
     int state[2][];  // D_j per decoder, -1 undecided
     bit started[2];  // the decoder's first half-iteration with decisions has run
 
@@ -229,8 +231,9 @@ package stn_esd_tb_pkg;
     int writes[$];
     bit [DSTATE_WORD_W-1:0] write_data[$];
 
-    function new(int w);
+    function new(int w, bit origin);
       this.w = w;
+      this.origin = origin;
       words = (w + DSTATE_PER_WORD - 1) / DSTATE_PER_WORD;
       for (int d = 0; d < 2; d++) state[d] = new[w];
       new_job();
@@ -250,6 +253,11 @@ package stn_esd_tb_pkg;
     // D_j after the pass, which is what the unit shows at stage j
     function int state_of(int j);
       return state[dec][j];
+    endfunction
+
+    // D_j as a neighbour behind the stage, with state 0 at stage 0 of engine 0
+    function int behind(int d, int j);
+      return (origin && j == 0) ? 0 : at(d, j);
     endfunction
 
     function int at_prev(int j);
@@ -305,8 +313,8 @@ package stn_esd_tb_pkg;
         accepted[j] = UNDECIDED;
         cand[j] = UNDECIDED;
         if (decide) begin
-          possible[j] = stn_esd_model::possible(at(dec, j - 2), at(dec, j - 1), at_prev(j + 1),
-                                                at_prev(j + 2));
+          possible[j] = stn_esd_model::possible(behind(dec, j - 2), behind(dec, j - 1),
+                                                at_prev(j + 1), at_prev(j + 2));
         end else begin
           possible[j] = 8'hFF;
         end

@@ -50,6 +50,7 @@ module tb_stn_esd;
         .i_thresh        (thresh),
         .i_decide        (decide),
         .i_read          (read_words),
+        .i_origin        (t == 0),
         .i_fwd_valid     (fwd_valid),
         .i_fwd_alpha     (fwd_alpha[t]),
         .o_fwd_write     (fwd_write[t]),
@@ -360,6 +361,7 @@ module tb_stn_esd;
     int      cut_at;
     bit      cut_by_reset;
     bit      tight;  // every start at the earliest cycle
+    bit      off_start;  // engine 0's path leaves a state that state 0 cannot reach
   } job_t;
 
   esd_siso_source   siso;
@@ -401,6 +403,17 @@ module tb_stn_esd;
         if (segment[t].prev[j] >= 0) count_cover("decided_earlier");
         if (segment[t].dbit[j] >= 0) count_cover("decided_bit");
         if (!segment[t].skip[j] && segment[t].possible[j] != 8'hFF) count_cover("vector_masked");
+        if (t == 0 && j == 2 && segment[t].cand[j] >= 0 && segment[t].cand[j] % 2 == 1 &&
+            !segment[t].possible[j][segment[t].cand[j]])
+          count_cover("stage_2_rejected_by_start_state");
+        if (t == 0 && j == 1 && decide_value && !segment[t].skip[j]) begin
+          foreach (segment[t].vector[j][s]) begin
+            if (segment[t].vector[j][s] != (segment[t].alpha[j][s] & 1023)) begin
+              count_cover("stage_1_masked_by_start_state");
+              break;
+            end
+          end
+        end
         if (j < 2 && decide_value && segment[t].prev[j] < 0 &&
             stn_esd_model::candidate(segment[t].alpha[j], thresh_value) >= 0)
           count_cover("candidate_at_stage_0_or_1");
@@ -422,11 +435,14 @@ module tb_stn_esd;
     job_name = job.name;
     job_errors = 0;
     w = job.k / LANES;
-    for (int t = 0; t < LANES; t++) segment[t] = new(w);
+    for (int t = 0; t < LANES; t++) segment[t] = new(w, t == 0);
     if (job.source == SOURCE_SISO) begin
       siso = new(job.k, job.es_n0_db, job.max_log, longint'(rng.next32()));
     end else begin
-      for (int t = 0; t < LANES; t++) random_source[t] = new(longint'(rng.next32()), w);
+      // An off-start path begins in state 4 to 7, so stage 2 is odd and not in F_2(0)
+      for (int t = 0; t < LANES; t++) begin
+        random_source[t] = new(longint'(rng.next32()), w, (job.off_start && t == 0) ? range(4, 7) : -1);
+      end
     end
     if (decided_in_memory > 0 && last_w == w && job.esd && job.start_iter == 1) begin
       count_cover("memory_left_by_previous_job");
@@ -498,6 +514,7 @@ module tb_stn_esd;
     job.cut_at = 0;
     job.cut_by_reset = 1'b0;
     job.tight = 1'(range(0, 3) == 0);
+    job.off_start = 1'b0;
     return job;
   endfunction
 
@@ -559,6 +576,20 @@ module tb_stn_esd;
     repeat (6) begin
       job = make_job("random_k");
       job.k = stn_qpp_table::k_at(range(0, stn_qpp_table::count() - 1));
+      jobs.push_back(job);
+    end
+
+    // strong vectors from the first stage on, engine 0 leaving an odd state at
+    // stage 2 that the known start state rules out
+    k_list = '{40, 40, 40, 6144};
+    foreach (k_list[i]) begin
+      job = make_job("start_state");
+      job.k = k_list[i];
+      job.strong_percent = 100;
+      job.thresh = range(10, 60);
+      job.start_iter = 1;
+      job.halves = 4;
+      job.off_start = 1'b1;
       jobs.push_back(job);
     end
 
@@ -624,7 +655,8 @@ module tb_stn_esd;
                           "no_word_written_in_later_pass", "unused_word_not_read",
                           "threshold_0", "threshold_255",
                           "memory_left_by_previous_job", "memory_random_after_reset",
-                          "reset_mid_pass", "flush_mid_pass", "record_read", "decided_bit_read"};
+                          "reset_mid_pass", "flush_mid_pass", "record_read", "decided_bit_read",
+                          "stage_2_rejected_by_start_state", "stage_1_masked_by_start_state"};
     foreach (required[i]) begin
       if (!cover_count.exists(required[i]) || cover_count[required[i]] == 0) begin
         $display("CASE seed %0d: cover point %s not hit", seed, required[i]);
