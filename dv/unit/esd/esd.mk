@@ -37,15 +37,18 @@ test-esd: $(ESD_SIM)
 ESD_FORMAL := $(BUILD)/esd_formal
 ESD_FORMAL_SOURCES := $(RTL_PKG) rtl/esd/stn_esd.sv $(ESD_DIR)/stn_esd_props.sv \
   dv/formal/esd/stn_ram_1p_formal.sv dv/formal/esd/stn_esd_formal.sv dv/formal/esd/esd.sby
-ESD_FORMAL_TASKS := decide_bmc vector_bmc record_bmc cover
+ESD_FORMAL_TASKS := prove cover
+ESD_FORMAL_TIMEOUT := 1200
 
 .PHONY: formal-esd
 
 formal-esd:
 	@rm -rf $(ESD_FORMAL) && mkdir -p $(ESD_FORMAL)
 	cp $(ESD_FORMAL_SOURCES) $(ESD_FORMAL)/
-	cd $(ESD_FORMAL) && sby -j 2 -f esd.sby $(ESD_FORMAL_TASKS) > sby.log 2>&1; status=$$?; \
-	  grep "DONE\|summary: engine\|reached cover" sby.log; \
+	cd $(ESD_FORMAL) && timeout $(ESD_FORMAL_TIMEOUT) sby -j 2 -f esd.sby $(ESD_FORMAL_TASKS) > sby.log 2>&1; \
+	  status=$$?; \
+	  grep "DONE\|summary: \(engine\|Elapsed clock\|successful\)\|reached cover" sby.log; \
 	  for task in $(ESD_FORMAL_TASKS); do \
 	    grep -q "^PASS" esd_$$task/status 2>/dev/null || { echo "formal-esd: $$task did not pass"; exit 1; }; \
-	  done; exit $$status
+	  done; \
+	  exit $$status
