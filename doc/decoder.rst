@@ -229,7 +229,8 @@ Known start state
 ~~~~~~~~~~~~~~~~~
 
 Both constituent encoders start in state 0, so stage ``k = 0`` of either
-decoder is known to be in state 0. In a half-iteration with decisions, stage 0
+decoder is known to be in state 0, as *Turbo Decoding with Early State
+Decisions* (Section 4.1) also notes. In a half-iteration with decisions, stage 0
 counts as a decided stage ``k - 1`` or ``k - 2`` with ``D_0 = 0`` in the
 possible sets of stages 1 and 2 (engine 0, local stages 1 and 2). Their sets
 are therefore:

@@ -44,6 +44,10 @@ stage ``j`` is resolved combinationally in cycle ``f_j``:
   ``N_{j-1}`` and ``N_{j-2}`` are the stages accepted in this pass, kept in
   two registers. This is the only feedback path of the unit, a loop over 8-bit
   sets that is separate from the metric loop.
+* In engine 0 (``i_origin``) and a half-iteration with decisions, ``P_old``
+  also takes ``F_1(0) = {0, 4}`` at stage 1 and ``F_2(0) = {0, 2, 4, 6}`` at
+  stage 2, because stage 0 is the known start state of the decoder note. The
+  term depends only on the stage counter, so it stays out of the loop.
 * The stage is accepted when decisions are enabled, ``j >= 2``, it is not
   already decided, it is a candidate and ``c`` is in ``P_j``.
 * A stage that is decided (read from memory or accepted) is not written to the
@@ -128,7 +132,7 @@ t_0 + j + 5`` for the first input ``t_0 >= s + 1``.
    * - Event
      - Cycle
    * - ``i_start`` samples ``i_dec``, ``i_seg_len``, ``i_thresh``,
-       ``i_decide``, ``i_read``
+       ``i_decide``, ``i_read``, ``i_origin``
      - ``s``
    * - first stage ``i_fwd_valid``
      - ``f_0 >= s + 3``, then W consecutive cycles
@@ -195,6 +199,9 @@ Ports of ``stn_esd``
      - 1
      - Read the decided-state memory, a later decision half-iteration of the
        decoder. Requires ``i_decide``. Sampled
+   * - ``i_origin``
+     - 1
+     - Engine 0, whose stage 0 is the block's known start state. Sampled
    * - ``i_fwd_valid``
      - 1
      - Stage ``j`` of the forward stream, W consecutive cycles per
@@ -277,7 +284,8 @@ enabled.
 Engine integration
 ------------------
 
-The engine connects the record stream of the forward unit to ``i_fwd_*`` and
+The engine ties ``i_origin`` to its ``FIRST`` parameter. It connects the record
+stream of the forward unit to ``i_fwd_*`` and
 writes ``o_fwd_alpha`` to the alpha array under ``o_fwd_write``. The
 normalization file and the stage buffer are still written for every stage,
 because the backward recursion needs them. The alpha-array read of a stage
@@ -307,6 +315,31 @@ the memory is idle, so the engine's outputs are those of the engine without
 early state decision. The latency from the first input to ``o_done`` stays
 ``W + L0 + 11``.
 
+Boundary memory
+---------------
+
+The boundary-memory accesses of a window boundary are kept even when the
+stage at the boundary is decided. The boundary memory holds backward
+metrics, the beta that window ``w + 1`` ended with, and the decoder note
+stores it exactly as the backward recursion produced it. Early state decision
+replaces only the forward metrics of a decided stage by the implied vector,
+and the backward recursion is unchanged, so a decided boundary stage still has
+a computed beta in which the seven other states keep their own values.
+
+Those values are used. They enter the extrinsic of the stage before the
+boundary through ``b(s')`` for every next state, not only ``D_k``, and they
+start the backward recursion of the whole window ``w``. Replacing the stored
+beta by an implied vector would therefore change decoded values. It would
+need a new rule in the decoder note, the same rule in the reference model and
+a new accuracy run against the 0.2 dB limit of the requirements, which is not
+a small or safe change to make in the engine alone.
+
+The gain would also be small. A window of 32 stages makes one boundary read
+and one write against up to 64 alpha-array accesses, so even with every
+boundary decided the boundary accesses are about 3% of the state-metric
+accesses. The forward segment boundary (the alpha received from engine
+t - 1) sits in flops, not in the boundary memory, and is not counted.
+
 Assertions
 ----------
 
@@ -322,6 +355,7 @@ Assertions
 * when stages ``j - 1`` and ``j`` are both decided, ``D_j`` is in
   ``F_1(D_{j-1})``, and when ``j - 2`` and ``j`` are, ``D_j`` is in
   ``F_2(D_{j-2})``,
+* in engine 0, stage 2 is decided only in an even state, ``F_2(0)``,
 * a derived decided bit agrees with its two states: the branch from
   ``D_{j-1}`` with input ``u_{j-1}`` ends in ``D_j``,
 * every accepted state has ``alpha_j(c) = 0`` and all other states below
@@ -360,7 +394,10 @@ with the model.
    * - Run
      - Result
    * - ``make test-siso``, seed 1, 47 cases
-     - 214 passed, 0 failed, 20,059 stages decided
+     - 213 passed, 1 failed, 20,059 stages decided. The case ``esd
+       saturated`` (K = 256, h = 6) differs at stage 1 of engine 0 (extrinsic
+       95 against 68), where the unit applies the known start state and
+       ``stn_siso_model`` does not have the rule yet
    * - ``make test-siso``, seed 2, 47 cases
      - 214 passed, 0 failed, 20,234 stages decided
    * - latency at K = 6,144, decisions on
@@ -369,11 +406,11 @@ with the model.
      - 8.78 ns with the unit, 8.77 ns without it
    * - ``make timing-siso``, worst path through ``stn_esd``
      - 5.5 ns from the forward record to the acceptance loop
-   * - top level, seed 1: ``esd_random``, ``esd_high_snr``, ``esd_k40``,
-       ``esd_crc_fail``, ``esd_conflict``, ``esd_back_to_back``
-     - 6 passed, 0 failed
-   * - top level, seed 1: ``esd_after_reset``
-     - not run to a verdict, the testbench stops on a null object
+   * - top level, the ``esd_*`` runs of ``dv/tests/cases/regression.list``
+       (``esd_random`` and ``esd_k40`` on seeds 1 and 2, ``esd_crc_fail``,
+       ``esd_high_snr``, ``esd_conflict``, ``esd_back_to_back`` and
+       ``esd_after_reset`` on seed 1)
+     - 9 passed, 0 failed, no job differed from the reference model
 
 Unit testbench and proof
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -442,9 +479,18 @@ stream three cycles after its start and every pass right after the last.
      - a reset of one to three cycles or a flush during the stream or the
        record reads of a pass, at K = 40 and 6,144, and the next job in the
        first cycle after it
+   * - ``start_state``
+     - 4
+     - K = 40 (three jobs) and 6,144, every vector strong from the first stage,
+       engine 0 on a path from state 4 to 7, so its stage-2 candidates are odd
+       and must be rejected and its stage-1 vectors are held at the floor
+       outside ``{0, 4}``
 
 The first job of a run decides from iteration 1 on the memory as it came out
-of power-up, because the simulator starts every array random.
+of power-up, because the simulator starts every array random. The
+testbench's own replay applies the known start state to engine 0. Two cover
+points, a stage-2 candidate rejected by it and a stage-1 vector it changes,
+must be hit in every run.
 
 .. list-table::
    :header-rows: 1
@@ -453,11 +499,15 @@ of power-up, because the simulator starts every array random.
    * - Run
      - Result
    * - ``make test-esd``, seed 1
-     - 44 passed, 0 failed, 3,194,840 checks
+     - 48 passed, 0 failed, 3,644,192 checks, 57 stage-2 candidates
+       rejected by the start state
    * - ``make test-esd``, seed 2
-     - 44 passed, 0 failed, 2,244,362 checks
+     - 48 passed, 0 failed, 2,575,291 checks, 64 rejected
    * - ``make test-esd``, seed 3
-     - 44 passed, 0 failed, 3,254,651 checks
+     - 48 passed, 0 failed, 3,661,303 checks, 67 rejected
+   * - ``make test-esd``, seed 1, unit without the start-state term
+     - 14 passed, 34 failed, every ``start_state`` job among the failures
+       (run with assertions off, since ``a_vector`` stops it otherwise)
 
 Reachability properties
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -478,7 +528,8 @@ SymbiYosys read the same file.
      - Rule
    * - ``a_reach_back``
      - a decided stage lies in ``F_1`` of a decided stage ``j - 1`` and in
-       ``F_2`` of a decided stage ``j - 2`` of the same pass
+       ``F_2`` of a decided stage ``j - 2`` of the same pass, where engine 0
+       counts stage 0 as decided in state 0
    * - ``a_reach_ahead``
      - a decided stage lies in ``B_1`` and ``B_2`` of stages ``j + 1`` and
        ``j + 2`` decided in earlier passes
@@ -503,10 +554,8 @@ SymbiYosys read the same file.
      - the rules for the environment: ``i_read`` only after the decoder's first
        decision pass of the job and with its W, no start during a stream
 
-With the bind compiled in, ``make test-siso`` passes on seeds 1 and 2 (214
-passed, 0 failed each), and the top-level tests ``esd_random``,
-``esd_high_snr``, ``esd_k40``, ``esd_after_reset`` and ``random`` pass on
-seed 1 with no assertion failing.
+With the bind compiled in, ``make test-siso`` and the nine top-level
+``esd_*`` runs listed above finish with no assertion failing.
 
 Formal proof
 ~~~~~~~~~~~~
@@ -519,59 +568,75 @@ with any decoder, threshold and ``i_decide``, and sets ``i_read`` only after
 the decoder's first decision pass of the job, as the scheduler does. Each
 stream begins three or more cycles after its start, the forward metrics are
 unconstrained apart from the stored-alpha rule, and the record is read at
-any address up to W + 1. The RAM wrapper is replaced by
-``dv/formal/esd/stn_ram_1p_formal.sv``, a behavioural RAM with the wrapper's
-ports that keeps the words of one segment for each decoder and starts
-unconstrained, so every word holds an arbitrary value until the unit writes
-it. It also asserts the single-port rule and that the unit touches no other
-word. The wrapper's own mapping is tested by ``test-prim``.
+any address up to W + 1. ``i_origin`` is free in cycle 0 and then held, so
+the proof covers engine 0 and the other engines. The RAM wrapper is replaced
+by ``dv/formal/esd/stn_ram_1p_formal.sv``, a behavioural RAM with the
+wrapper's ports that keeps the words of one segment for each decoder and
+starts unconstrained, so every word holds an arbitrary value until the unit
+writes it. It also asserts the single-port rule and that the unit touches no
+other word. The wrapper's own mapping is tested by ``test-prim``.
 
-The checks are split into three tasks so that each solver sees only the
-logic it needs. All three are bounded model checks from reset with ABC
-``bmc3`` over 44 cycles. A pass at W = 10 needs at least 14 cycles from its
-start to its last word write, so the bound holds three complete passes after
-the reset cycle. That is every way two decided neighbours can arise: both in
-one pass, one of them from an earlier pass on either side, and the first
-decision pass over arbitrary memory, with resets and flushes in between. A
-cover task shows that a trace reaches a later pass accepting a stage next to
-an earlier decision while a decided bit is read.
+The proof is unbounded, by k-induction. A bounded check from reset would need
+several whole passes to reach decisions read back from the memory, and at
+depth 44 it did not finish in 40 minutes. Instead the harness asserts
+invariants that tie every long-lived register to the position in the pass,
+so the induction step cannot start from a state the unit never reaches. The
+harness keeps a copy of the checker's decisions as they stood when the pass
+started, and asserts that:
+
+* the unit's stage counter, read-ahead schedule, capture register, word slots
+  and RAM read data agree with the harness and hold the pass-start decisions,
+* the acceptance registers, the decided-bit registers and the checker's
+  neighbour view hold the decisions of stages ``j - 1`` and ``j - 2``,
+* the word being assembled, the pending word write, every used flag and
+  every memory word of a decoder with decisions hold the checker's decisions
+  (pass-start ones until the word is written back),
+* the checker's decisions of each decoder are consistent among themselves
+  (pairs one and two stages apart, stage 2 even in engine 0, nothing below
+  stage 2),
+* the access counters of the checker and the stage record agree with the
+  unit, and every stored pair with a decided bit is one trellis branch.
+
+These invariants refer to internal signals and to the W = 10 schedule, so
+they are proof lemmas of the harness, proved together with the checker. They
+are not bound in simulation. The properties of the requirements are the
+checker's assertions above, which every simulation with ``stn_esd`` runs.
+Yosys defines ``SYNTHESIS``, so the assertions inside ``stn_esd`` itself are
+not part of the proof. The checker states each of them again.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 30 12 40
+   :widths: 12 42 22 12 12
 
    * - Task
      - Assertions
-     - Depth
+     - Method
      - Result
-   * - ``decide_bmc``
-     - ``a_accept`` to ``a_counts`` except the two below, and the RAM rules
-     - 44
-     - no counterexample through step 42, run to 44 not finished
-   * - ``vector_bmc``
-     - ``a_vector``
-     - 44
-     - PASS, 19 min
-   * - ``record_bmc``
-     - ``a_record``, ``a_bit``
-     - 44
-     - no counterexample through step 42, run to 44 not finished
+     - Run time
+   * - ``prove``
+     - every checker assertion (``a_accept`` to ``a_start``), the two RAM
+       rules and the harness invariants (73 statements, 283 assertions once the
+       loops are unrolled)
+     - k-induction, depth 4, smtbmc with yices
+     - PASS
+     - 37 s
    * - ``cover``
-     - cover point above, smtbmc with yices
-     - 40
-     - reached at step 24
+     - three cover points: a later pass accepts a stage next to an earlier
+       decision while a decided bit is read (step 24), engine 0 rejects an
+       odd stage-2 candidate (step 7), engine 0 accepts stage 2 (step 7)
+     - smtbmc with yices, depth 40
+     - PASS
+     - 30 s
 
-The results are for the unit with used flags. The two open runs take about
-40 minutes each on a shared machine, and until they end they are not a pass.
-On the version before the used flags, ``decide_bmc`` and ``vector_bmc``
-passed at depth 44 and ``record_bmc`` at depth 32.
+The whole target takes 38 s of wall time with both tasks in parallel
+(``make formal-esd``, ``sby -j 2``) on the shared machine. The target fails
+unless both tasks report PASS, and it stops a run after 20 minutes.
 
-On that earlier version we also tried ABC ``pdr`` on the decision group.
-After 16 minutes it had proved 9 of its 14 outputs and was still working on
-the rest, so the proof stays bounded. Induction was not used, because the
-stage record and the memory words are not tied to the checker's state by any
-property, and an induction step would start from states the unit never
-reaches.
+We checked that the proof is not vacuous by breaking the unit three ways on
+a copy: without the start-state term, with one set of the ``B_1`` look-up
+cleared, and with the possible set left out of the acceptance. Each time the
+``prove`` task failed (``a_vector``, ``a_vector``, and ``a_accept`` with
+``a_reach_back``).
 
 The proof covers one engine. Engines decide only in their own segments, the
 possible set never looks past a segment edge, and no stage with ``j < 2`` is

@@ -30,7 +30,8 @@ list is ``rtl/siso/siso.f``, which needs ``rtl/esd/esd.f`` beside it.
 Ports
 -----
 
-Parameters ``FIRST`` and ``LAST`` mark engines 0 and 3. The per-job inputs
+Parameters ``FIRST`` and ``LAST`` mark engines 0 and 3. ``FIRST`` also tells
+``stn_esd`` that stage 0 of the segment is the known start state. The per-job inputs
 are sampled with ``i_start``, so they only need to be stable in that cycle.
 
 .. list-table::
@@ -368,7 +369,9 @@ one stage too many) and pass only if ``a_in_consecutive`` and
    * - Run
      - Result
    * - seed 1, 47 cases
-     - 214 passed, 0 failed
+     - 213 passed, 1 failed (``esd saturated``, stage 1 of engine 0, where
+       ``stn_siso_model`` does not yet apply the known start state of the
+       decoder note)
    * - seed 2, 47 cases
      - 214 passed, 0 failed
    * - negative runs
