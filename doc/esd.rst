@@ -403,9 +403,11 @@ with the model.
    * - latency at K = 6,144, decisions on
      - 1,579 cycles from the first input to ``o_done`` (W + 43)
    * - ``make timing-siso``, forward loop slack
-     - 8.78 ns with the unit, 8.77 ns without it
-   * - ``make timing-siso``, worst path through ``stn_esd``
-     - 5.5 ns from the forward record to the acceptance loop
+     - 8.733 ns with the unit and its start-state term (8.77 ns without the
+       unit, measured before that term)
+   * - ``make timing-siso``, worst setup slack of the engine
+     - 5.147 ns, a port path, so every path through ``stn_esd`` has at
+       least that much
    * - top level, the ``esd_*`` runs of ``dv/tests/cases/regression.list``
        (``esd_random`` and ``esd_k40`` on seeds 1 and 2, ``esd_crc_fail``,
        ``esd_high_snr``, ``esd_conflict``, ``esd_back_to_back`` and
@@ -560,9 +562,11 @@ With the bind compiled in, ``make test-siso`` and the nine top-level
 Formal proof
 ~~~~~~~~~~~~
 
-``make formal-esd`` runs SymbiYosys outside CI on
-``dv/formal/esd/stn_esd_formal.sv``, which holds one ``stn_esd`` at W = 10
-(K = 40) and instances the same checker. The harness resets the unit in
+``make formal-esd`` runs SymbiYosys on ``dv/formal/esd/stn_esd_formal.sv``,
+which holds one ``stn_esd`` at W = 10 (K = 40) or W = 20 (K = 80) and
+instances the same checker. W = 10 has a partial last word, and W = 20 has
+five words, so the read-ahead reads words in mid-stream and reuses a word
+slot. The harness resets the unit in
 cycle 0 and allows a reset or a flush in any later cycle. It starts passes
 with any decoder, threshold and ``i_decide``, and sets ``i_read`` only after
 the decoder's first decision pass of the job, as the scheduler does. Each
@@ -597,8 +601,8 @@ started, and asserts that:
 * the access counters of the checker and the stage record agree with the
   unit, and every stored pair with a decided bit is one trellis branch.
 
-These invariants refer to internal signals and to the W = 10 schedule, so
-they are proof lemmas of the harness, proved together with the checker. They
+These invariants refer to internal signals and to the harness's schedule,
+so they are proof lemmas of the harness, proved together with the checker. They
 are not bound in simulation. The properties of the requirements are the
 checker's assertions above, which every simulation with ``stn_esd`` runs.
 Yosys defines ``SYNTHESIS``, so the assertions inside ``stn_esd`` itself are
@@ -613,29 +617,34 @@ not part of the proof. The checker states each of them again.
      - Method
      - Result
      - Run time
-   * - ``prove``
+   * - ``prove_w10``
      - every checker assertion (``a_accept`` to ``a_start``), the two RAM
-       rules and the harness invariants (73 statements, 283 assertions once the
-       loops are unrolled)
+       rules and the harness invariants (74 statements, 285 assertions once
+       the loops are unrolled), W = 10
      - k-induction, depth 4, smtbmc with yices
      - PASS
-     - 37 s
+     - 40 s
+   * - ``prove_w20``
+     - the same at W = 20 (425 harness assertions unrolled)
+     - k-induction, depth 4, smtbmc with yices
+     - PASS
+     - 80 s
    * - ``cover``
      - three cover points: a later pass accepts a stage next to an earlier
        decision while a decided bit is read (step 24), engine 0 rejects an
        odd stage-2 candidate (step 7), engine 0 accepts stage 2 (step 7)
-     - smtbmc with yices, depth 40
+     - smtbmc with yices, depth 40, W = 10
      - PASS
-     - 30 s
+     - 58 s
 
-The whole target takes 38 s of wall time with both tasks in parallel
-(``make formal-esd``, ``sby -j 2``) on the shared machine. The target fails
-unless both tasks report PASS, and it stops a run after 20 minutes.
+The whole target took 81 s of wall time (``make formal-esd``, ``sby -j 2``)
+on a shared machine with a load average near 30. The target fails unless
+every task reports PASS, and it stops a run after 20 minutes.
 
 We checked that the proof is not vacuous by breaking the unit three ways on
 a copy: without the start-state term, with one set of the ``B_1`` look-up
 cleared, and with the possible set left out of the acceptance. Each time the
-``prove`` task failed (``a_vector``, ``a_vector``, and ``a_accept`` with
+W = 10 proof failed (``a_vector``, ``a_vector``, and ``a_accept`` with
 ``a_reach_back``).
 
 The proof covers one engine. Engines decide only in their own segments, the
@@ -645,7 +654,7 @@ stages apart, and three inputs set all three register bits, so every state
 reaches every other state over such a gap. A decided bit needs stages ``j``
 and ``j + 1`` of one segment. The property of the whole constituent decoder
 is therefore the property of each segment, which the proof covers at W = 10
-and the simulations at every W of the table.
+and 20 and the simulations at every W of the table.
 
 Decided bits that arrive from the other decoder (DR4) are not an input of
 ``stn_esd``. They are covered by the engine and top-level tests above.

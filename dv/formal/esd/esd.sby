@@ -1,6 +1,7 @@
 [tasks]
-prove
-cover
+prove_w10 w10 prove
+prove_w20 w20 prove
+cover w10
 
 [options]
 prove: mode prove
@@ -12,7 +13,8 @@ cover: depth 40
 smtbmc yices
 
 [script]
-read_slang -G SEG=10 -D ESD_FORMAL_WORDS=3 stn_pkg.sv stn_ram_1p_formal.sv stn_esd.sv stn_esd_props.sv stn_esd_formal.sv --top stn_esd_formal
+w10: read_slang -G SEG=10 -D ESD_FORMAL_WORDS=3 stn_pkg.sv stn_ram_1p_formal.sv stn_esd.sv stn_esd_props.sv stn_esd_formal.sv --top stn_esd_formal
+w20: read_slang -G SEG=20 -D ESD_FORMAL_WORDS=5 stn_pkg.sv stn_ram_1p_formal.sv stn_esd.sv stn_esd_props.sv stn_esd_formal.sv --top stn_esd_formal
 prep -top stn_esd_formal
 memory_map
 opt_clean

@@ -214,7 +214,8 @@ module stn_esd_formal
   // INDUCTION INVARIANTS
   // These tie the unit's registers, its memory and the checker's shadow to
   // the position in the pass, so that the induction step starts only from
-  // states the unit can reach. They hold at W = 10 only.
+  // states the unit can reach. They follow the unit's read-ahead and write
+  // schedule and are written for any W, but proved only at the W of the tasks.
   if (HELPERS) begin : g_helpers
     localparam int unsigned WORDS = (SEG + DSTATE_PER_WORD - 1) / DSTATE_PER_WORD;
 
@@ -243,10 +244,11 @@ module stn_esd_formal
     logic [WORDS-1:0]         word_ended;  // used flag updated
     logic [WORDS-1:0]         word_landed;  // memory word updated
     logic                     write_cycle;
-    logic [1:0]               write_word;
-    logic [1:0]               reads_done;
-    logic [1:0]               writes_done;
-    logic [1:0]               snap_used_words;
+    int unsigned              write_word;
+    int unsigned              capture_word;
+    int unsigned              reads_done;
+    int unsigned              writes_done;
+    int unsigned              snap_used_words;
 
     always_comb begin
       pass_dec = u_props.dec_r;
@@ -269,24 +271,33 @@ module stn_esd_formal
       for (int m = 0; m < SEG; m++) begin
         if (fresh[m]) gained[m/DSTATE_PER_WORD] = 1'b1;
       end
+      // word i ends at stage e, its used flag is set in cycle f_e + 1 and
+      // the memory written then, so it holds the word from f_e + 2 on
       for (int i = 0; i < WORDS; i++) begin
-        word_ended[i]  = !pending_r || (int'(stage_r) >= 4 * i + 4);
-        word_landed[i] = !pending_r ? !write_pending_r || 4 * i + 5 <= SEG : int'(stage_r) >= 4 * i + 5;
+        int unsigned last;
+        last = (4 * i + 3 < SEG) ? 4 * i + 3 : SEG - 1;
+        word_ended[i] = !pending_r || int'(stage_r) >= last + 1;
+        word_landed[i] = !pending_r ? !write_pending_r || last + 2 <= SEG :
+                                      int'(stage_r) >= last + 2;
       end
       write_cycle = (pending_r && stage_r != '0 && stage_r[1:0] == 2'd0) || write_pending_r;
-      write_word = write_pending_r ? 2'(WORDS - 1) : 2'((stage_r >> 2) - 1);
-      snap_used_words = '0;
-      reads_done = '0;
-      writes_done = '0;
+      write_word = write_pending_r ? (SEG - 1) / DSTATE_PER_WORD : int'(stage_r >> 2) - 1;
+      capture_word = streaming_r ? int'(stage_r + SEG_W'(6)) >> 2 : int'(since_start_r) - 1;
+
+      // words 0 and 1 are read in the two cycles after the start, word
+      // i >= 2 with stage 4i - 7
+      snap_used_words = 0;
+      reads_done = 0;
+      writes_done = 0;
       for (int i = 0; i < WORDS; i++) begin
         logic used;
         used = |snap_pad[4*i+:DSTATE_PER_WORD];
-        if (used) snap_used_words = snap_used_words + 1'b1;
-        if (used && (!pending_r || streaming_r || since_start_r >= COUNT_W'(i + 1)) &&
-            (i < 2 || !pending_r || int'(stage_r) >= 2)) begin
-          reads_done = reads_done + 1'b1;
+        if (used) snap_used_words++;
+        if (used && (i < 2 ? !pending_r || streaming_r || int'(since_start_r) >= i + 1 :
+                             !pending_r || int'(stage_r) >= 4 * i - 6)) begin
+          reads_done++;
         end
-        if (gained[i] && word_landed[i]) writes_done = writes_done + 1'b1;
+        if (gained[i] && word_landed[i]) writes_done++;
       end
     end
 
@@ -314,7 +325,7 @@ module stn_esd_formal
       // unit control against the harness
       assert (u_esd.running_r == pending_r);
       assert (!pending_r || u_esd.stage_r == stage_r);
-      assert (u_esd.seg_len_r == SEG_W'(SEG));
+      assert (!(pending_r || write_pending_r) || u_esd.seg_len_r == SEG_W'(SEG));
       if (u_props.pass_valid_r) begin
         assert (u_esd.dec_r == u_props.dec_r);
         assert (u_esd.thresh_r == u_props.thresh_r);
@@ -330,29 +341,38 @@ module stn_esd_formal
       // read-ahead
       assert (u_esd.capture_r == (pending_r && u_esd.read_r &&
           ((!streaming_r && (since_start_r == COUNT_W'(1) || since_start_r == COUNT_W'(2))) ||
-           stage_r == SEG_W'(2))));
+           (streaming_r && stage_r[1:0] == 2'd2 && capture_word < WORDS))));
       if (u_esd.capture_r) begin
-        assert (u_esd.capture_slot_r == (streaming_r ? 2'd2 : 2'(since_start_r - 1'b1)));
-        assert (u_esd.capture_used_r == |snap_pad[4*u_esd.capture_slot_r+:DSTATE_PER_WORD]);
+        assert (u_esd.capture_slot_r == 2'(capture_word));
+        assert (u_esd.capture_used_r == |snap_pad[4*capture_word+:DSTATE_PER_WORD]);
       end
       if (u_esd.capture_r && u_esd.capture_used_r) begin
         for (int n = 0; n < DSTATE_PER_WORD; n++) begin
-          if (4 * int'(u_esd.capture_slot_r) + n < SEG) begin
+          if (4 * capture_word + n < SEG) begin
             assert (u_esd.ram_rdata[4*n+:4] ==
-                    entry(snap_decided_r[4*u_esd.capture_slot_r+n],
-                          snap_state_r[4*u_esd.capture_slot_r+n]));
+                    entry(snap_decided_r[4*capture_word+n], snap_state_r[4*capture_word+n]));
           end else begin
             assert (u_esd.ram_rdata[4*n+:4] == '0);
           end
         end
       end
+
+      // slot k holds the latest word i = k mod 4 that has been captured
       if (pending_r && u_esd.read_r) begin
         for (int i = 0; i < WORDS; i++) begin
-          if (i < 2 ? (streaming_r || int'(since_start_r) >= i + 2) :
-                      (streaming_r && int'(stage_r) >= 4 * i - 5)) begin
+          logic here;
+          here = i < 2 ? streaming_r || int'(since_start_r) >= i + 2 :
+                         streaming_r && int'(stage_r) >= 4 * i - 5;
+          if (i + 4 < WORDS) begin
+            here = here && !(streaming_r && int'(stage_r) >= 4 * i + 11);
+          end
+          if (here) begin
             for (int n = 0; n < DSTATE_PER_WORD; n++) begin
               if (4 * i + n < SEG) begin
-                assert (u_esd.slot_r[i][4*n+:4] == entry(snap_decided_r[4*i+n], snap_state_r[4*i+n]));
+                assert (u_esd.slot_r[i%4][4*n+:4] ==
+                        entry(snap_decided_r[4*i+n], snap_state_r[4*i+n]));
+              end else begin
+                assert (u_esd.slot_r[i%4][4*n+:4] == '0);
               end
             end
           end
@@ -492,9 +512,9 @@ module stn_esd_formal
 
       // access counts of the pass
       if (u_props.pass_valid_r) begin
-        assert (u_props.reads_expected_r == (u_props.read_r ? snap_used_words : 2'd0));
-        assert (u_props.reads_r == (u_props.read_r ? reads_done : 2'd0));
-        assert (u_props.writes_r == (u_props.decide_r ? writes_done : 2'd0));
+        assert (int'(u_props.reads_expected_r) == (u_props.read_r ? snap_used_words : 0));
+        assert (int'(u_props.reads_r) == (u_props.read_r ? reads_done : 0));
+        assert (int'(u_props.writes_r) == (u_props.decide_r ? writes_done : 0));
         assert (u_props.gained_r[WORDS-1:0] == (u_props.decide_r ? gained : '0));
       end
 

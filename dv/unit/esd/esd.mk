@@ -37,7 +37,7 @@ test-esd: $(ESD_SIM)
 ESD_FORMAL := $(BUILD)/esd_formal
 ESD_FORMAL_SOURCES := $(RTL_PKG) rtl/esd/stn_esd.sv $(ESD_DIR)/stn_esd_props.sv \
   dv/formal/esd/stn_ram_1p_formal.sv dv/formal/esd/stn_esd_formal.sv dv/formal/esd/esd.sby
-ESD_FORMAL_TASKS := prove cover
+ESD_FORMAL_TASKS := prove_w10 prove_w20 cover
 ESD_FORMAL_TIMEOUT := 1200
 
 .PHONY: formal-esd
