@@ -605,8 +605,8 @@ These invariants refer to internal signals and to the harness's schedule,
 so they are proof lemmas of the harness, proved together with the checker. They
 are not bound in simulation. The properties of the requirements are the
 checker's assertions above, which every simulation with ``stn_esd`` runs.
-Yosys defines ``SYNTHESIS``, so the assertions inside ``stn_esd`` itself are
-not part of the proof. The checker states each of them again.
+The harness reads the unit with ``SYNTHESIS`` undefined, so the unit's own
+assertions are proved as well.
 
 .. list-table::
    :header-rows: 1
@@ -618,26 +618,26 @@ not part of the proof. The checker states each of them again.
      - Result
      - Run time
    * - ``prove_w10``
-     - every checker assertion (``a_accept`` to ``a_start``), the two RAM
-       rules and the harness invariants (74 statements, 285 assertions once
-       the loops are unrolled), W = 10
+     - every checker assertion (``a_accept`` to ``a_start``, 15), the 16
+       assertions of ``stn_esd``, the two RAM rules and the harness invariants
+       (287 once the loops are unrolled), W = 10
      - k-induction, depth 4, smtbmc with yices
      - PASS
-     - 40 s
+     - 68 s
    * - ``prove_w20``
-     - the same at W = 20 (425 harness assertions unrolled)
+     - the same at W = 20 (427 harness invariants unrolled)
      - k-induction, depth 4, smtbmc with yices
      - PASS
-     - 80 s
+     - 130 s
    * - ``cover``
      - three cover points: a later pass accepts a stage next to an earlier
        decision while a decided bit is read (step 24), engine 0 rejects an
        odd stage-2 candidate (step 7), engine 0 accepts stage 2 (step 7)
      - smtbmc with yices, depth 40, W = 10
      - PASS
-     - 58 s
+     - 49 s
 
-The whole target took 81 s of wall time (``make formal-esd``, ``sby -j 2``)
+The whole target took 131 s of wall time (``make formal-esd``, ``sby -j 2``)
 on a shared machine with a load average near 30. The target fails unless
 every task reports PASS, and it stops a run after 20 minutes.
 

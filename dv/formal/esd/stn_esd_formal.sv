@@ -397,7 +397,7 @@ module stn_esd_formal
       if (pending_r) begin
         if (stage_r == '0) begin
           assert (!u_esd.new1_valid_r && !u_esd.new2_valid_r);
-          assert (!u_esd.prev_decided_r);
+          assert (!u_esd.prev_decided_r && !u_esd.prev2_decided_r);
           assert (!u_props.last1_decided_r && !u_props.last2_decided_r);
         end else begin
           assert (u_esd.new1_valid_r == fresh[stage_r-1]);
@@ -414,11 +414,14 @@ module stn_esd_formal
                     u_props.last1_state_r == u_props.shadow_state_r[pass_dec][stage_r-1]);
           end
           if (stage_r == SEG_W'(1)) begin
-            assert (!u_esd.new2_valid_r && !u_props.last2_decided_r);
+            assert (!u_esd.new2_valid_r && !u_esd.prev2_decided_r && !u_props.last2_decided_r);
           end else begin
             assert (u_esd.new2_valid_r == fresh[stage_r-2]);
             assert (!u_esd.new2_valid_r ||
                     u_esd.new2_r1_r == u_props.shadow_state_r[pass_dec][stage_r-2][2]);
+            assert (u_esd.prev2_decided_r == view_decided[stage_r-2]);
+            assert (!u_esd.prev2_decided_r ||
+                    u_esd.prev2_r1_r == u_props.shadow_state_r[pass_dec][stage_r-2][2]);
             if (stage_r == SEG_W'(2) && origin_r && decide_pass) begin
               assert (u_props.last2_decided_r && u_props.last2_state_r == '0);
             end else begin
