@@ -623,21 +623,21 @@ assertions are proved as well.
        (287 once the loops are unrolled), W = 10
      - k-induction, depth 4, smtbmc with yices
      - PASS
-     - 68 s
+     - 93 s
    * - ``prove_w20``
      - the same at W = 20 (427 harness invariants unrolled)
      - k-induction, depth 4, smtbmc with yices
      - PASS
-     - 130 s
+     - 148 s
    * - ``cover``
      - three cover points: a later pass accepts a stage next to an earlier
        decision while a decided bit is read (step 24), engine 0 rejects an
        odd stage-2 candidate (step 7), engine 0 accepts stage 2 (step 7)
      - smtbmc with yices, depth 40, W = 10
      - PASS
-     - 49 s
+     - 75 s
 
-The whole target took 131 s of wall time (``make formal-esd``, ``sby -j 2``)
+The whole target took 149 s of wall time (``make formal-esd``, ``sby -j 2``)
 on a shared machine with a load average near 30. The target fails unless
 every task reports PASS, and it stops a run after 20 minutes.
 
@@ -645,7 +645,7 @@ We checked that the proof is not vacuous by breaking the unit three ways on
 a copy: without the start-state term, with one set of the ``B_1`` look-up
 cleared, and with the possible set left out of the acceptance. Each time the
 W = 10 proof failed (``a_vector``, ``a_vector``, and ``a_accept`` with
-``a_reach_back``).
+``a_reach_ahead``).
 
 The proof covers one engine. Engines decide only in their own segments, the
 possible set never looks past a segment edge, and no stage with ``j < 2`` is

@@ -233,7 +233,7 @@ module stn_esd_formal
     endfunction
 
     logic                     pass_dec;
-    logic                     in_pass;  // the unit's decoder pass is running or its last write pending
+    logic                     in_pass;  // pass running or its last write pending
     logic                     decide_pass;
     logic                     read_pass;
     logic [4*WORDS-1:0]       view_decided;  // decisions as the stream reports them
@@ -304,240 +304,244 @@ module stn_esd_formal
     // Cycle 0 is the first reset cycle, before which nothing is known
     always_comb begin
       if (cycle_r != '0) begin
-      // harness
-      assert (!streaming_r || pending_r);
-      assert (!pending_r || int'(stage_r) < SEG);
-      assert (streaming_r == (pending_r && stage_r != '0));
-      assert (!write_pending_r || !pending_r);
-      assert (first_pass_r == u_props.shadow_valid_r);
-      assert (!pending_r || u_props.pass_valid_r);
-      assert (u_props.streaming_r == pending_r);
-      assert (!pending_r || u_props.stage_r == stage_r);
-      assert (u_props.pass_whole_r == (u_props.pass_valid_r && !pending_r));
-      assert (!u_props.pass_valid_r || u_props.origin_r == origin_r);
-      assert (!u_props.pass_valid_r || u_props.seg_len_r == SEG_W'(SEG));
-      assert (!u_props.read_r || !u_props.pass_valid_r ||
-              (u_props.decide_r && u_props.shadow_valid_r[u_props.dec_r]));
-      for (int d = 0; d < 2; d++) begin
-        assert (!u_props.shadow_valid_r[d] || u_props.shadow_len_r[d] == SEG_W'(SEG));
-      end
-
-      // unit control against the harness
-      assert (u_esd.running_r == pending_r);
-      assert (!pending_r || u_esd.stage_r == stage_r);
-      assert (!(pending_r || write_pending_r) || u_esd.seg_len_r == SEG_W'(SEG));
-      if (u_props.pass_valid_r) begin
-        assert (u_esd.dec_r == u_props.dec_r);
-        assert (u_esd.thresh_r == u_props.thresh_r);
-        assert (u_esd.decide_r == u_props.decide_r);
-        assert (u_esd.read_r == u_props.read_r);
-        assert (u_esd.origin_r == (origin_r && u_props.decide_r));
-      end
-      assert (u_esd.early_rd_r[0] == (pending_r && !streaming_r && since_start_r == '0 &&
-                                      u_esd.read_r));
-      assert (u_esd.early_rd_r[1] == (pending_r && !streaming_r && since_start_r == COUNT_W'(1) &&
-                                      u_esd.read_r));
-
-      // read-ahead
-      assert (u_esd.capture_r == (pending_r && u_esd.read_r &&
-          ((!streaming_r && (since_start_r == COUNT_W'(1) || since_start_r == COUNT_W'(2))) ||
-           (streaming_r && stage_r[1:0] == 2'd2 && capture_word < WORDS))));
-      if (u_esd.capture_r) begin
-        assert (u_esd.capture_slot_r == 2'(capture_word));
-        assert (u_esd.capture_used_r == |snap_pad[4*capture_word+:DSTATE_PER_WORD]);
-      end
-      if (u_esd.capture_r && u_esd.capture_used_r) begin
-        for (int n = 0; n < DSTATE_PER_WORD; n++) begin
-          if (4 * capture_word + n < SEG) begin
-            assert (u_esd.ram_rdata[4*n+:4] ==
-                    entry(snap_decided_r[4*capture_word+n], snap_state_r[4*capture_word+n]));
-          end else begin
-            assert (u_esd.ram_rdata[4*n+:4] == '0);
-          end
+        // harness
+        assert (!streaming_r || pending_r);
+        assert (!pending_r || int'(stage_r) < SEG);
+        assert (streaming_r == (pending_r && stage_r != '0));
+        assert (!write_pending_r || !pending_r);
+        assert (first_pass_r == u_props.shadow_valid_r);
+        assert (!pending_r || u_props.pass_valid_r);
+        assert (u_props.streaming_r == pending_r);
+        assert (!pending_r || u_props.stage_r == stage_r);
+        assert (u_props.pass_whole_r == (u_props.pass_valid_r && !pending_r));
+        assert (!u_props.pass_valid_r || u_props.origin_r == origin_r);
+        assert (!u_props.pass_valid_r || u_props.seg_len_r == SEG_W'(SEG));
+        assert (!u_props.read_r || !u_props.pass_valid_r ||
+                (u_props.decide_r && u_props.shadow_valid_r[u_props.dec_r]));
+        for (int d = 0; d < 2; d++) begin
+          assert (!u_props.shadow_valid_r[d] || u_props.shadow_len_r[d] == SEG_W'(SEG));
         end
-      end
 
-      // slot k holds the latest word i = k mod 4 that has been captured
-      if (pending_r && u_esd.read_r) begin
-        for (int i = 0; i < WORDS; i++) begin
-          logic here;
-          here = i < 2 ? streaming_r || int'(since_start_r) >= i + 2 :
-                         streaming_r && int'(stage_r) >= 4 * i - 5;
-          if (i + 4 < WORDS) begin
-            here = here && !(streaming_r && int'(stage_r) >= 4 * i + 11);
-          end
-          if (here) begin
-            for (int n = 0; n < DSTATE_PER_WORD; n++) begin
-              if (4 * i + n < SEG) begin
-                assert (u_esd.slot_r[i%4][4*n+:4] ==
-                        entry(snap_decided_r[4*i+n], snap_state_r[4*i+n]));
-              end else begin
-                assert (u_esd.slot_r[i%4][4*n+:4] == '0);
-              end
-            end
-          end
+        // unit control against the harness
+        assert (u_esd.running_r == pending_r);
+        assert (!pending_r || u_esd.stage_r == stage_r);
+        assert (!(pending_r || write_pending_r) || u_esd.seg_len_r == SEG_W'(SEG));
+        if (u_props.pass_valid_r) begin
+          assert (u_esd.dec_r == u_props.dec_r);
+          assert (u_esd.thresh_r == u_props.thresh_r);
+          assert (u_esd.decide_r == u_props.decide_r);
+          assert (u_esd.read_r == u_props.read_r);
+          assert (u_esd.origin_r == (origin_r && u_props.decide_r));
         end
-      end
+        assert (u_esd.early_rd_r[0] == (pending_r && !streaming_r && since_start_r == '0 &&
+                                        u_esd.read_r));
+        assert (u_esd.early_rd_r[1] == (pending_r && !streaming_r && since_start_r == COUNT_W'(1) &&
+                                        u_esd.read_r));
 
-      // snapshot against the shadow
-      if (pending_r && decide_pass) begin
-        for (int m = 0; m < SEG; m++) begin
-          if (snap_decided_r[m] || m >= int'(stage_r)) begin
-            assert (u_props.shadow_decided_r[pass_dec][m] == snap_decided_r[m]);
-            assert (!snap_decided_r[m] || u_props.shadow_state_r[pass_dec][m] == snap_state_r[m]);
-          end
+        // read-ahead
+        assert (u_esd.capture_r == (pending_r && u_esd.read_r &&
+            ((!streaming_r && (since_start_r == COUNT_W'(1) || since_start_r == COUNT_W'(2))) ||
+             (streaming_r && stage_r[1:0] == 2'd2 && capture_word < WORDS))));
+        if (u_esd.capture_r) begin
+          assert (u_esd.capture_slot_r == 2'(capture_word));
+          assert (u_esd.capture_used_r == |snap_pad[4*capture_word+:DSTATE_PER_WORD]);
         end
-        assert (!read_pass || u_esd.read_r);
-      end
-      if (pending_r && decide_pass && !u_props.read_r) begin
-        assert (snap_decided_r == '0);
-      end
-
-      // this pass's view of the stages behind
-      if (pending_r) begin
-        if (stage_r == '0) begin
-          assert (!u_esd.new1_valid_r && !u_esd.new2_valid_r);
-          assert (!u_esd.prev_decided_r && !u_esd.prev2_decided_r);
-          assert (!u_props.last1_decided_r && !u_props.last2_decided_r);
-        end else begin
-          assert (u_esd.new1_valid_r == fresh[stage_r-1]);
-          assert (!u_esd.new1_valid_r ||
-                  u_esd.new1_state_r == u_props.shadow_state_r[pass_dec][stage_r-1]);
-          assert (u_esd.prev_decided_r == view_decided[stage_r-1]);
-          assert (!u_esd.prev_decided_r ||
-                  u_esd.prev_state_r == u_props.shadow_state_r[pass_dec][stage_r-1]);
-          if (stage_r == SEG_W'(1) && origin_r && decide_pass) begin
-            assert (u_props.last1_decided_r && u_props.last1_state_r == '0);
-          end else begin
-            assert (u_props.last1_decided_r == view_decided[stage_r-1]);
-            assert (!u_props.last1_decided_r ||
-                    u_props.last1_state_r == u_props.shadow_state_r[pass_dec][stage_r-1]);
-          end
-          if (stage_r == SEG_W'(1)) begin
-            assert (!u_esd.new2_valid_r && !u_esd.prev2_decided_r && !u_props.last2_decided_r);
-          end else begin
-            assert (u_esd.new2_valid_r == fresh[stage_r-2]);
-            assert (!u_esd.new2_valid_r ||
-                    u_esd.new2_r1_r == u_props.shadow_state_r[pass_dec][stage_r-2][2]);
-            assert (u_esd.prev2_decided_r == view_decided[stage_r-2]);
-            assert (!u_esd.prev2_decided_r ||
-                    u_esd.prev2_r1_r == u_props.shadow_state_r[pass_dec][stage_r-2][2]);
-            if (stage_r == SEG_W'(2) && origin_r && decide_pass) begin
-              assert (u_props.last2_decided_r && u_props.last2_state_r == '0);
+        if (u_esd.capture_r && u_esd.capture_used_r) begin
+          for (int n = 0; n < DSTATE_PER_WORD; n++) begin
+            if (4 * capture_word + n < SEG) begin
+              assert (u_esd.ram_rdata[4*n+:4] ==
+                      entry(snap_decided_r[4*capture_word+n], snap_state_r[4*capture_word+n]));
             end else begin
-              assert (u_props.last2_decided_r == view_decided[stage_r-2]);
-              assert (!u_props.last2_decided_r ||
-                      u_props.last2_state_r == u_props.shadow_state_r[pass_dec][stage_r-2]);
+              assert (u_esd.ram_rdata[4*n+:4] == '0);
             end
           end
         end
-      end
 
-      // word assembly and the pending write
-      if (pending_r && stage_r[1:0] != 2'd0) begin
-        for (int n = 0; n < DSTATE_PER_WORD; n++) begin
-          if (n < int'(stage_r[1:0])) begin
-            assert (u_esd.word_acc_r[4*n+:4] ==
-                    entry(view_decided[4*(stage_r>>2)+n],
-                          u_props.shadow_state_r[pass_dec][4*(stage_r>>2)+n]));
-          end else begin
-            assert (u_esd.word_acc_r[4*n+:4] == '0);
-          end
-        end
-        assert (u_esd.gained_r == (fresh[4*(stage_r>>2)+:DSTATE_PER_WORD] != '0));
-      end
-      assert (u_esd.wr_pending_r == (in_pass && write_cycle && decide_pass && gained[write_word]));
-      if (u_esd.wr_pending_r) begin
-        assert (u_esd.wr_addr_r == (pass_dec ? DSTATE_ADDR_W'(DSTATE_WORDS) + DSTATE_ADDR_W'(write_word) :
-                                               DSTATE_ADDR_W'(write_word)));
-        for (int n = 0; n < DSTATE_PER_WORD; n++) begin
-          if (4 * write_word + n < SEG) begin
-            assert (u_esd.wr_data_r[4*n+:4] ==
-                    entry(view_decided[4*write_word+n],
-                          u_props.shadow_state_r[pass_dec][4*write_word+n]));
-          end else begin
-            assert (u_esd.wr_data_r[4*n+:4] == '0);
-          end
-        end
-      end
-
-      // used flags and memory words of every decoder that holds decisions
-      for (int d = 0; d < 2; d++) begin
-        if (u_props.shadow_valid_r[d]) begin
+        // slot k holds the latest word i = k mod 4 that has been captured
+        if (pending_r && u_esd.read_r) begin
           for (int i = 0; i < WORDS; i++) begin
-            logic current;
-            logic from_snap_used;
-            logic from_snap_word;
-            logic [DSTATE_WORD_W-1:0] word_ref;
-            logic word_has;
-            current = in_pass && decide_pass && pass_dec == 1'(d);
-            from_snap_used = current && !word_ended[i];
-            from_snap_word = current && !word_landed[i];
-            word_ref = '0;
-            word_has = 1'b0;
-            for (int n = 0; n < DSTATE_PER_WORD; n++) begin
-              if (4 * i + n < SEG) begin
-                if (from_snap_word) begin
-                  word_ref[4*n+:4] = entry(snap_decided_r[4*i+n], snap_state_r[4*i+n]);
-                  word_has = word_has || snap_decided_r[4*i+n];
+            logic here;
+            here = i < 2 ? streaming_r || int'(since_start_r) >= i + 2 :
+                           streaming_r && int'(stage_r) >= 4 * i - 5;
+            if (i + 4 < WORDS) begin
+              here = here && !(streaming_r && int'(stage_r) >= 4 * i + 11);
+            end
+            if (here) begin
+              for (int n = 0; n < DSTATE_PER_WORD; n++) begin
+                if (4 * i + n < SEG) begin
+                  assert (u_esd.slot_r[i%4][4*n+:4] ==
+                          entry(snap_decided_r[4*i+n], snap_state_r[4*i+n]));
                 end else begin
-                  word_ref[4*n+:4] = entry(u_props.shadow_decided_r[d][4*i+n],
-                                           u_props.shadow_state_r[d][4*i+n]);
-                  word_has = word_has || u_props.shadow_decided_r[d][4*i+n];
+                  assert (u_esd.slot_r[i%4][4*n+:4] == '0);
                 end
               end
             end
-            assert (u_esd.used_r[d][i] == (from_snap_used ? |snap_pad[4*i+:DSTATE_PER_WORD] :
-                                                            |shadow_pad[d][4*i+:DSTATE_PER_WORD]));
-            assert (u_props.shadow_word_used_r[d][i] == |shadow_pad[d][4*i+:DSTATE_PER_WORD]);
-            if (word_has) begin
-              assert (u_esd.u_dstate_ram.memory_r[WORDS*d+i] == word_ref);
-            end
           end
+        end
 
-          // decisions of the job are consistent among themselves
+        // snapshot against the shadow
+        if (pending_r && decide_pass) begin
           for (int m = 0; m < SEG; m++) begin
-            if (u_props.shadow_decided_r[d][m]) begin
-              assert (m >= 2);
-              if (m + 1 < SEG && u_props.shadow_decided_r[d][m+1]) begin
-                assert (forward_one(u_props.shadow_state_r[d][m])[u_props.shadow_state_r[d][m+1]]);
-              end
-              if (m + 2 < SEG && u_props.shadow_decided_r[d][m+2]) begin
-                assert (u_props.shadow_state_r[d][m+2][0] == u_props.shadow_state_r[d][m][2]);
+            if (snap_decided_r[m] || m >= int'(stage_r)) begin
+              assert (u_props.shadow_decided_r[pass_dec][m] == snap_decided_r[m]);
+              assert (!snap_decided_r[m] || u_props.shadow_state_r[pass_dec][m] == snap_state_r[m]);
+            end
+          end
+          assert (!read_pass || u_esd.read_r);
+        end
+        if (pending_r && decide_pass && !u_props.read_r) begin
+          assert (snap_decided_r == '0);
+        end
+
+        // this pass's view of the stages behind
+        if (pending_r) begin
+          if (stage_r == '0) begin
+            assert (!u_esd.new1_valid_r && !u_esd.new2_valid_r);
+            assert (!u_esd.prev_decided_r && !u_esd.prev2_decided_r);
+            assert (!u_props.last1_decided_r && !u_props.last2_decided_r);
+          end else begin
+            assert (u_esd.new1_valid_r == fresh[stage_r-1]);
+            assert (!u_esd.new1_valid_r ||
+                    u_esd.new1_state_r == u_props.shadow_state_r[pass_dec][stage_r-1]);
+            assert (u_esd.prev_decided_r == view_decided[stage_r-1]);
+            assert (!u_esd.prev_decided_r ||
+                    u_esd.prev_state_r == u_props.shadow_state_r[pass_dec][stage_r-1]);
+            if (stage_r == SEG_W'(1) && origin_r && decide_pass) begin
+              assert (u_props.last1_decided_r && u_props.last1_state_r == '0);
+            end else begin
+              assert (u_props.last1_decided_r == view_decided[stage_r-1]);
+              assert (!u_props.last1_decided_r ||
+                      u_props.last1_state_r == u_props.shadow_state_r[pass_dec][stage_r-1]);
+            end
+            if (stage_r == SEG_W'(1)) begin
+              assert (!u_esd.new2_valid_r && !u_esd.prev2_decided_r && !u_props.last2_decided_r);
+            end else begin
+              assert (u_esd.new2_valid_r == fresh[stage_r-2]);
+              assert (!u_esd.new2_valid_r ||
+                      u_esd.new2_r1_r == u_props.shadow_state_r[pass_dec][stage_r-2][2]);
+              assert (u_esd.prev2_decided_r == view_decided[stage_r-2]);
+              assert (!u_esd.prev2_decided_r ||
+                      u_esd.prev2_r1_r == u_props.shadow_state_r[pass_dec][stage_r-2][2]);
+              if (stage_r == SEG_W'(2) && origin_r && decide_pass) begin
+                assert (u_props.last2_decided_r && u_props.last2_state_r == '0);
+              end else begin
+                assert (u_props.last2_decided_r == view_decided[stage_r-2]);
+                assert (!u_props.last2_decided_r ||
+                        u_props.last2_state_r == u_props.shadow_state_r[pass_dec][stage_r-2]);
               end
             end
           end
-          if (origin_r && u_props.shadow_decided_r[d][2]) begin
-            assert (!u_props.shadow_state_r[d][2][0]);
+        end
+
+        // word assembly and the pending write
+        if (pending_r && stage_r[1:0] != 2'd0) begin
+          for (int n = 0; n < DSTATE_PER_WORD; n++) begin
+            if (n < int'(stage_r[1:0])) begin
+              assert (u_esd.word_acc_r[4*n+:4] ==
+                      entry(view_decided[4*(stage_r>>2)+n],
+                            u_props.shadow_state_r[pass_dec][4*(stage_r>>2)+n]));
+            end else begin
+              assert (u_esd.word_acc_r[4*n+:4] == '0);
+            end
+          end
+          assert (u_esd.gained_r == (fresh[4*(stage_r>>2)+:DSTATE_PER_WORD] != '0));
+        end
+        assert (u_esd.wr_pending_r ==
+                (in_pass && write_cycle && decide_pass && gained[write_word]));
+        if (u_esd.wr_pending_r) begin
+          assert (u_esd.wr_addr_r == (pass_dec ?
+              DSTATE_ADDR_W'(DSTATE_WORDS) + DSTATE_ADDR_W'(write_word) :
+              DSTATE_ADDR_W'(write_word)));
+          for (int n = 0; n < DSTATE_PER_WORD; n++) begin
+            if (4 * write_word + n < SEG) begin
+              assert (u_esd.wr_data_r[4*n+:4] ==
+                      entry(view_decided[4*write_word+n],
+                            u_props.shadow_state_r[pass_dec][4*write_word+n]));
+            end else begin
+              assert (u_esd.wr_data_r[4*n+:4] == '0);
+            end
           end
         end
-      end
 
-      // access counts of the pass
-      if (u_props.pass_valid_r) begin
-        assert (int'(u_props.reads_expected_r) == (u_props.read_r ? snap_used_words : 0));
-        assert (int'(u_props.reads_r) == (u_props.read_r ? reads_done : 0));
-        assert (int'(u_props.writes_r) == (u_props.decide_r ? writes_done : 0));
-        assert (u_props.gained_r[WORDS-1:0] == (u_props.decide_r ? gained : '0));
-      end
+        // used flags and memory words of every decoder that holds decisions
+        for (int d = 0; d < 2; d++) begin
+          if (u_props.shadow_valid_r[d]) begin
+            for (int i = 0; i < WORDS; i++) begin
+              logic current;
+              logic from_snap_used;
+              logic from_snap_word;
+              logic [DSTATE_WORD_W-1:0] word_ref;
+              logic word_has;
+              current = in_pass && decide_pass && pass_dec == 1'(d);
+              from_snap_used = current && !word_ended[i];
+              from_snap_word = current && !word_landed[i];
+              word_ref = '0;
+              word_has = 1'b0;
+              for (int n = 0; n < DSTATE_PER_WORD; n++) begin
+                if (4 * i + n < SEG) begin
+                  if (from_snap_word) begin
+                    word_ref[4*n+:4] = entry(snap_decided_r[4*i+n], snap_state_r[4*i+n]);
+                    word_has = word_has || snap_decided_r[4*i+n];
+                  end else begin
+                    word_ref[4*n+:4] = entry(u_props.shadow_decided_r[d][4*i+n],
+                                             u_props.shadow_state_r[d][4*i+n]);
+                    word_has = word_has || u_props.shadow_decided_r[d][4*i+n];
+                  end
+                end
+              end
+              assert (u_esd.used_r[d][i] == (from_snap_used ?
+                  |snap_pad[4*i+:DSTATE_PER_WORD] : |shadow_pad[d][4*i+:DSTATE_PER_WORD]));
+              assert (u_props.shadow_word_used_r[d][i] == |shadow_pad[d][4*i+:DSTATE_PER_WORD]);
+              if (word_has) begin
+                assert (u_esd.u_dstate_ram.memory_r[WORDS*d+i] == word_ref);
+              end
+            end
 
-      // stage record
-      for (int a = 0; a < 2 * WIN_LEN; a++) begin
-        if (a >= SEG) begin
-          assert (!u_props.record_valid_r[a]);
-        end else if (u_props.record_valid_r[a]) begin
-          assert (u_esd.record_decided_r[a] == u_props.record_decided_r[a]);
-          assert (!u_props.record_decided_r[a] || u_esd.record_state_r[a] == u_props.record_state_r[a]);
-          assert (u_esd.record_bit_valid_r[a] == (u_props.record_bit_known_r[a] &&
-              u_props.record_decided_r[a] && u_props.record_next_decided_r[a]));
-          if (u_props.record_bit_known_r[a] && u_props.record_decided_r[a] &&
-              u_props.record_next_decided_r[a]) begin
-            assert (forward_one(u_props.record_state_r[a])[u_props.record_next_state_r[a]]);
-            assert (u_esd.record_bit_r[a] == (u_props.record_next_state_r[a][2] ^
-                u_props.record_state_r[a][1] ^ u_props.record_state_r[a][0]));
+            // decisions of the job are consistent among themselves
+            for (int m = 0; m < SEG; m++) begin
+              if (u_props.shadow_decided_r[d][m]) begin
+                assert (m >= 2);
+                if (m + 1 < SEG && u_props.shadow_decided_r[d][m+1]) begin
+                  assert (forward_one(u_props.shadow_state_r[d][m])
+                          [u_props.shadow_state_r[d][m+1]]);
+                end
+                if (m + 2 < SEG && u_props.shadow_decided_r[d][m+2]) begin
+                  assert (u_props.shadow_state_r[d][m+2][0] == u_props.shadow_state_r[d][m][2]);
+                end
+              end
+            end
+            if (origin_r && u_props.shadow_decided_r[d][2]) begin
+              assert (!u_props.shadow_state_r[d][2][0]);
+            end
           end
         end
-      end
+
+        // access counts of the pass
+        if (u_props.pass_valid_r) begin
+          assert (int'(u_props.reads_expected_r) == (u_props.read_r ? snap_used_words : 0));
+          assert (int'(u_props.reads_r) == (u_props.read_r ? reads_done : 0));
+          assert (int'(u_props.writes_r) == (u_props.decide_r ? writes_done : 0));
+          assert (u_props.gained_r[WORDS-1:0] == (u_props.decide_r ? gained : '0));
+        end
+
+        // stage record
+        for (int a = 0; a < 2 * WIN_LEN; a++) begin
+          if (a >= SEG) begin
+            assert (!u_props.record_valid_r[a]);
+          end else if (u_props.record_valid_r[a]) begin
+            assert (u_esd.record_decided_r[a] == u_props.record_decided_r[a]);
+            assert (!u_props.record_decided_r[a] ||
+                    u_esd.record_state_r[a] == u_props.record_state_r[a]);
+            assert (u_esd.record_bit_valid_r[a] == (u_props.record_bit_known_r[a] &&
+                u_props.record_decided_r[a] && u_props.record_next_decided_r[a]));
+            if (u_props.record_bit_known_r[a] && u_props.record_decided_r[a] &&
+                u_props.record_next_decided_r[a]) begin
+              assert (forward_one(u_props.record_state_r[a])[u_props.record_next_state_r[a]]);
+              assert (u_esd.record_bit_r[a] == (u_props.record_next_state_r[a][2] ^
+                  u_props.record_state_r[a][1] ^ u_props.record_state_r[a][0]));
+            end
+          end
+        end
       end
     end
   end
