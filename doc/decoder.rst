@@ -254,9 +254,9 @@ is formed by the rule of section "Possible states" alone.
 The rule has two effects, both only in engine 0:
 
 * a candidate at stage 2 in an odd state (1, 3, 5 or 7) is rejected,
-* when stage 1 or 2 is not decided, the vector of section "Forward metrics
-  used by the backward unit" holds every state outside ``P_1`` or ``P_2`` at
-  ``min(alpha_k(s), -128)``. At stage 1 these are states 1, 2, 3, 5, 6 and 7
+* at stage 1, and at stage 2 when it is not decided, the vector of section
+  "Forward metrics used by the backward unit" holds every state outside
+  ``P_1`` or ``P_2`` at ``min(alpha_k(s), -128)``. At stage 1 these are states 1, 2, 3, 5, 6 and 7
   at least, and at stage 2 the odd states at least. This changes the
   extrinsics of stages 1 and 2 (positions 1 and 2 for decoder 1, ``pi(1)``
   and ``pi(2)`` for decoder 2) in half-iterations with decisions even when no
