@@ -413,6 +413,9 @@ with the model.
        ``esd_high_snr``, ``esd_conflict``, ``esd_back_to_back`` and
        ``esd_after_reset`` on seed 1)
      - 9 passed, 0 failed, no job differed from the reference model
+   * - top level, the other 41 runs of the same list (``dv/tb/run_list.sh``,
+       as ``make test-top`` runs it)
+     - 41 passed, 0 failed
 
 Unit testbench and proof
 ~~~~~~~~~~~~~~~~~~~~~~~~
