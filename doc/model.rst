@@ -105,7 +105,16 @@ call the object holds ``decided_new``, ``decided_total``, ``metric_stages[t]``
 (stages whose alpha was written and read), ``dstate_reads[t]`` and
 ``dstate_writes[t]`` per engine. ``decided_state()``, ``decided_word()`` and
 ``word_written()`` give the decided-state memory of an engine as the decoder
-note lays it out.
+note lays it out. The known start state of the decoder note is a decided
+neighbour of stages 1 and 2 in every half-iteration with decisions.
+
+Two switches serve diagnosis only and are off in every check. With
+``stn_turbo_model::no_exchange`` set, no decided bit is written, so no word is
+ever flagged and decisions act through the forward metrics alone. A trace
+with ``detail`` set keeps, per half-iteration, the hard decisions, decided
+flags and extrinsic memory, and an ``stn_esd_event`` for every accepted
+decision (stage, state, margin, P_k, the decided neighbours and the input
+word). ``dv/energy/stn_esd_diag.sv`` uses both to replay a frame.
 
 ``stn_esd_model`` holds the pieces of one stage as static functions for the
 ``stn_esd`` testbench. States are 0 to 7 and -1 means undecided.
@@ -204,7 +213,8 @@ esd_off_identical     eight jobs give the digest of the model before early
                       state decision, also with a start beyond the limit
 esd_strong            at a strong channel, pass by pass: no decision at local
                       index 0 or 1, decisions never change, decided states
-                      one and two stages apart are joined, every decided bit
+                      one and two stages apart are joined, stage 2 of
+                      engine 0 is reached from state 0 in two steps, every decided bit
                       and flagged word follows the precedence, metric and
                       decided-state accesses per engine, and the job equals
                       a decode loop written again in the test
@@ -215,6 +225,11 @@ esd_disagree          decoders with different parity blocks decide different
 esd_first             a job's first half-iteration ignores stale memory and
                       decided states, first decisions followed by a CRC
                       failure at the limit
+esd_start_state       the known start state floors the states outside P_1
+                      and P_2, which moves the extrinsics of stages 1 and 2
+                      and nothing else in a pass with decisions and no
+                      decided stage, in both decoders, and stage 2 is
+                      decided only in a state reached from state 0
 counters              hand-computed counters at K = 40 and K = 1,056, the
                       worked example at K = 6,144, the bound of counter 10,
                       several walks, zero on error
@@ -253,6 +268,9 @@ plusarg            default  meaning
 ``+FER_POINTS``    8        number of points
 ``+FER_SEED``      1        channel seed
 ================== ======== ===============================================
+
+The early-state-decision plusargs and the access columns that follow the mean
+are listed in the accuracy note (``accuracy.rst``).
 
 Tool note
 ---------

@@ -3,9 +3,9 @@ ENERGY_DIR := $(BUILD)/energy_run
 ENERGY_SEEDS ?= 1 2 3 4 5 6
 ENERGY_JOBS ?= 16
 ENERGY_ES_N0 ?= -4.26
-ENERGY_THRESH ?= 50
+ENERGY_THRESH ?= 80
 ENERGY_START ?= 4
-ENERGY_PARALLEL ?= 4
+ENERGY_PARALLEL ?= 3
 
 .PHONY: energy
 
@@ -14,18 +14,44 @@ energy: $(TB_SIM)
 	  --jobs $(ENERGY_JOBS) --es-n0 $(ENERGY_ES_N0) --thresh $(ENERGY_THRESH) \
 	  --start $(ENERGY_START) --parallel $(ENERGY_PARALLEL) --qpp dv/tests/fixtures/lte_qpp.txt
 
-# EARLY-STATE-DECISION SWEEP OF THE MODEL, outside CI
-ESD_STUDY_FRAMES ?= 1000
-ESD_STUDY_ES_N0 ?= -4.26
-ESD_STUDY_THRESHOLDS ?= 20 30 40 60 80 120
-ESD_STUDY_STARTS ?= 1 2 3
+# FRAME REPLAY WITH ITS DECISIONS, outside CI
+ESD_DIAG_DIR := $(BUILD)/esd_diag
+ESD_DIAG_SRCS := $(RTL_PKG) dv/model/stn_model_pkg.sv dv/energy/stn_esd_diag.sv
 
-.PHONY: esd-study iter-study
+$(ESD_DIAG_DIR)/Vstn_esd_diag: $(ESD_DIAG_SRCS) $(wildcard dv/model/*.svh)
+	@mkdir -p $(ESD_DIAG_DIR)
+	$(VERILATOR) $(VFLAGS_COMMON) --binary -j 2 -CFLAGS -O2 -Idv/model \
+	  --top-module stn_esd_diag -Mdir $(ESD_DIAG_DIR) $(ESD_DIAG_SRCS)
+
+# EARLY-STATE-DECISION STUDY OF THE MODEL, outside CI
+# Every setting decodes the same frames as the run without early state decision.
+ESD_STUDY_NAME ?= esd_study
+ESD_STUDY_STOP ?= crc
+ESD_STUDY_LIMIT ?= 8
+ESD_STUDY_SIGN ?= 3
+ESD_STUDY_ES_N0 ?= -4.26
+ESD_STUDY_FRAMES ?= 1000
+ESD_STUDY_THRESHOLDS ?= 50 80
+ESD_STUDY_STARTS ?= 4
+ESD_STUDY_ARGS ?=
+
+.PHONY: esd-study esd-loss iter-study
 
 esd-study: $(FER_DIR)/Vstn_fer
-	$(PYTHON) dv/energy/esd_study.py --model $< --out $(BUILD)/esd_study --frames $(ESD_STUDY_FRAMES) \
-	  --es-n0 $(ESD_STUDY_ES_N0) --thresholds $(ESD_STUDY_THRESHOLDS) --starts $(ESD_STUDY_STARTS) \
-	  --jobs $(ENERGY_PARALLEL)
+	$(PYTHON) dv/energy/esd_study.py --model $< --out $(BUILD)/esd_study --name $(ESD_STUDY_NAME) \
+	  --stop $(ESD_STUDY_STOP) --limit $(ESD_STUDY_LIMIT) --sign $(ESD_STUDY_SIGN) --es-n0 $(ESD_STUDY_ES_N0) \
+	  --frames $(ESD_STUDY_FRAMES) --thresholds $(ESD_STUDY_THRESHOLDS) --starts $(ESD_STUDY_STARTS) \
+	  --jobs $(ENERGY_PARALLEL) $(ESD_STUDY_ARGS)
+
+# first wrong decision of every frame that the study lost at threshold ESD_LOSS_THRESH
+ESD_LOSS_THRESH ?= 50
+ESD_LOSS_START ?= 4
+
+esd-loss: $(ESD_DIAG_DIR)/Vstn_esd_diag
+	$(PYTHON) dv/energy/esd_loss.py --diag $< --lost $(BUILD)/esd_study/$(ESD_STUDY_NAME)_lost.txt \
+	  --out $(BUILD)/esd_study/$(ESD_STUDY_NAME)_class.txt --stop $(ESD_STUDY_STOP) --limit $(ESD_STUDY_LIMIT) \
+	  --sign $(ESD_STUDY_SIGN) --thresh $(ESD_LOSS_THRESH) --start $(ESD_LOSS_START) \
+	  --setting T$(ESD_LOSS_THRESH)_S$(ESD_LOSS_START) --jobs $(ENERGY_PARALLEL)
 
 # ITERATION VARIANTS OF THE MODEL, outside CI
 ITER_STUDY_DIR := $(BUILD)/iter_study

@@ -79,6 +79,7 @@ def totals(jobs):
     return {
         "jobs": len(jobs),
         "metric": (total["metric_rd"] + total["metric_wr"]) / bits,
+        "state": (total["metric_rd"] + total["metric_wr"] + total["boundary"]) / bits,
         "metric_rd": total["metric_rd"] / bits,
         "metric_wr": total["metric_wr"] / bits,
         "decided": (total["decided_rd"] + total["decided_wr"]) / bits,
@@ -132,18 +133,21 @@ def main():
     saving = None
     if paired[0]:
         off, on = totals(paired[0]), totals(paired[1])
-        lines.append("esd jobs metric/bit metric_rd/bit metric_wr/bit decided/bit iterations crc_fail dropped/bit")
+        lines.append("esd jobs metric/bit metric_rd/bit metric_wr/bit metric+boundary/bit decided/bit iterations "
+                     "crc_fail dropped/bit")
         for name, row in (("off", off), ("on", on)):
             lines.append(f"{name:3} {row['jobs']:4} {row['metric']:10.3f} {row['metric_rd']:13.3f} "
-                         f"{row['metric_wr']:13.3f} {row['decided']:11.3f} {row['iterations']:10.2f} "
-                         f"{row['crc_fail']:8.4f} {row['dropped']:11.3f}")
+                         f"{row['metric_wr']:13.3f} {row['state']:19.3f} {row['decided']:11.3f} "
+                         f"{row['iterations']:10.2f} {row['crc_fail']:8.4f} {row['dropped']:11.3f}")
         if off["metric"] == 0.0:
             problems.append("the state-metric counters read zero without early state decision")
         else:
-            saving = 1.0 - on["metric"] / off["metric"]
+            # boundary vectors hold backward metrics, so they count with the forward-metric arrays
+            saving = 1.0 - on["state"] / off["state"]
             verdict = "met" if saving >= SAVING_TARGET else "missed"
-            lines.append(f"saving of state-metric accesses per bit: {100.0 * saving:.1f}% "
-                         f"(target at least {100.0 * SAVING_TARGET:.0f}%), {verdict}")
+            lines.append(f"saving of forward-metric accesses per bit: {100.0 * (1.0 - on['metric'] / off['metric']):.1f}%")
+            lines.append(f"saving of state-metric accesses per bit (forward-metric and boundary): "
+                         f"{100.0 * saving:.1f}% (target at least {100.0 * SAVING_TARGET:.0f}%), {verdict}")
             if verdict == "missed":
                 problems.append(f"state-metric saving {100.0 * saving:.1f}% below the target")
         if off["decided"] != 0.0:

@@ -1,5 +1,19 @@
 // EARLY STATE DECISION
 // States are 0 to 7, and -1 stands for an undecided stage.
+
+// One accepted decision, kept for diagnosis when asked for
+class stn_esd_event;
+  int stage;
+  int state;
+  int margin;  // largest alpha among the other seven states
+  bit [7:0] possible;
+  int neighbour[4];  // decided states of k - 2, k - 1, k + 1, k + 2 that formed P_k
+  bit this_pass[2];  // k - 2 and k - 1 were accepted in this half-iteration
+  int apriori;  // a-priori value read at the stage
+  bit flagged;  // the word read was flagged
+  bit hard_read;  // hard bit read with the a-priori
+endclass
+
 class stn_esd_model;
   // F_steps(state), the states reachable in exactly that many steps
   static function bit [7:0] forward_set(int state, int steps);

@@ -19,6 +19,8 @@ module stn_fer;
     int            esd_thresh;
     int            esd_start;
     int            list_errors;
+    int            no_exchange;
+    int            windows;
     real           start;
     real           step;
     real           es_n0_db;
@@ -44,6 +46,7 @@ module stn_fer;
     longint        metric_writes;
     longint        decided_reads;
     longint        decided_writes;
+    longint        boundary;
     string         failed;
 
     // SETTINGS
@@ -62,6 +65,9 @@ module stn_fer;
     if (!$value$plusargs("FER_ESD_THRESH=%d", esd_thresh)) esd_thresh = 40;
     if (!$value$plusargs("FER_ESD_START=%d", esd_start)) esd_start = 1;
     if (!$value$plusargs("FER_LIST_ERRORS=%d", list_errors)) list_errors = 0;
+    if (!$value$plusargs("FER_ESD_NO_EXCHANGE=%d", no_exchange)) no_exchange = 0;
+    stn_turbo_model::no_exchange = (no_exchange != 0);
+    windows = (k / 4 + WIN_LEN - 1) / WIN_LEN;
 
     // rate 1/3 over the whole circular buffer, CRC24A
     d = '0;
@@ -83,7 +89,7 @@ module stn_fer;
     d.esd_start = ITER_W'(esd_start);
     if (stn_param_check::check(d) != STATUS_OK) $fatal(1, "stn_fer: %s", stn_param_check::violation(d));
 
-    $display("es_n0_db frames errors mean_iterations metric_rd metric_wr decided_rd decided_wr");
+    $display("es_n0_db frames errors mean_iterations metric_rd metric_wr decided_rd decided_wr boundary");
     for (int p = 0; p < points; p++) begin
       es_n0_db = start + p * step;
       errors = 0;
@@ -92,6 +98,7 @@ module stn_fer;
       metric_writes = 0;
       decided_reads = 0;
       decided_writes = 0;
+      boundary = 0;
       failed = "";
       for (int frame = 0; frame < frames; frame++) begin
         stn_channel::make_block(k, 0, 24, 'h864CFB, c);
@@ -115,9 +122,11 @@ module stn_fer;
         end
         half_iters += used;
 
-        // FORWARD-METRIC AND DECIDED-STATE ACCESSES
+        // FORWARD-METRIC, DECIDED-STATE AND BOUNDARY ACCESSES
         // A stage whose alpha is kept costs one write and one read of the array.
         foreach (trace.half[i]) begin
+          boundary += longint'(4 * (windows - 1));
+          if (trace.half[i].h >= 3) boundary += longint'(4 * (windows - 1));
           for (int t = 0; t < 4; t++) begin
             metric_writes += longint'(trace.half[i].metric_stages[t]);
             metric_reads += longint'(trace.half[i].metric_stages[t]);
@@ -126,8 +135,8 @@ module stn_fer;
           end
         end
       end
-      $display("%.2f %0d %0d %.3f %0d %0d %0d %0d", es_n0_db, frames, errors, half_iters / (2.0 * frames),
-               metric_reads, metric_writes, decided_reads, decided_writes);
+      $display("%.2f %0d %0d %.3f %0d %0d %0d %0d %0d", es_n0_db, frames, errors, half_iters / (2.0 * frames),
+               metric_reads, metric_writes, decided_reads, decided_writes, boundary);
       if (list_errors != 0) $display("frame_errors %.2f%s", es_n0_db, failed);
       $fflush();
     end

@@ -39,6 +39,14 @@ class stn_siso_model;
   int decided_bits;  // words written with the decoder's own decided bit
   int flagged_kept;  // flagged words passed on unchanged
 
+  // Diagnostic only: with exchange clear, decided bits are not written, so no word is
+  // ever flagged and decisions act through the forward metrics alone.
+  bit exchange = 1'b1;
+  bit keep_events = 1'b0;  // diagnostic record of the accepted decisions
+  stn_esd_event events[$];
+  protected int accepted_at[];  // [dec][stage] pass counter of the acceptance
+  protected int pass_count = 0;
+
   function new(int k, bit max_log, int scale);
     int a;
     int r1;
@@ -58,6 +66,7 @@ class stn_siso_model;
     l_par = new[k];
     decided = new[2 * k];
     foreach (decided[i]) decided[i] = -1;
+    accepted_at = new[2 * k];
     possible_all = new[k];
     words = (this.w + DSTATE_PER_WORD - 1) / DSTATE_PER_WORD;
     word_gained = new[4 * words];
@@ -245,6 +254,8 @@ class stn_siso_model;
     clear_statistics();
     esd_active = decide;
     dbase = dec * k;
+    pass_count++;
+    events.delete();
     if (first_decide) for (int stage = 0; stage < k; stage++) decided[dbase + stage] = -1;
     // Only words that already hold a decision of this job are read
     if (decide) begin
@@ -296,6 +307,9 @@ class stn_siso_model;
           local_index = stage - t * w;
           state_m2 = (local_index >= 2) ? decided[dbase + stage - 2] : -1;
           state_m1 = (local_index >= 1) ? decided[dbase + stage - 1] : -1;
+          // the known start state 0 of stage 0 is a decided neighbour of stages 1 and 2
+          if (stage == 1) state_m1 = 0;
+          if (stage == 2) state_m2 = 0;
           state_p1 = (local_index + 1 < w) ? decided[dbase + stage + 1] : -1;
           state_p2 = (local_index + 2 < w) ? decided[dbase + stage + 2] : -1;
           set = 8'hFF;
@@ -307,6 +321,10 @@ class stn_siso_model;
           if (local_index >= 2 && decided[dbase + stage] < 0) begin
             choice = stn_esd_model::candidate(vec, thresh);
             if (choice >= 0 && set[choice]) begin
+              if (keep_events) record_event(stage, choice, vec, set, '{state_m2, state_m1, state_p1, state_p2},
+                                            apr[stage], !first_job && flag_prev.size() != 0 && flag_prev[stage],
+                                            !first_job && hard_prev[stage], dbase);
+              accepted_at[dbase + stage] = pass_count;
               decided[dbase + stage] = choice;
               decided_new++;
               word_gained[t * words + local_index / DSTATE_PER_WORD] = 1'b1;
@@ -344,7 +362,8 @@ class stn_siso_model;
 
           // output word by precedence
           own = -1;
-          if (decide && stage < last_of_segment(t) && decided[dbase + stage] >= 0 && decided[dbase + stage + 1] >= 0)
+          if (decide && exchange && stage < last_of_segment(t) && decided[dbase + stage] >= 0
+              && decided[dbase + stage + 1] >= 0)
             own = int'(stn_esd_model::decided_bit(decided[dbase + stage], decided[dbase + stage + 1]));
           if (own >= 0) begin
             ext[stage] = (own != 0) ? -EXT_MAX : EXT_MAX;
@@ -380,6 +399,24 @@ class stn_siso_model;
     // KEEP BOUNDARIES
     for (int i = 8; i < 4 * 8; i++) alpha_store[dec * 4 * 8 + i] = new_alpha[i];
     for (int i = 0; i < 4 * nw * 8; i++) beta_store[dec * 4 * nw * 8 + i] = new_beta[i];
+  endfunction
+
+  protected function void record_event(int stage, int state, input int vec[8], bit [7:0] set,
+      input int neighbour[4], int apriori, bit flagged, bit hard_read, int dbase);
+    stn_esd_event event_record = new();
+    event_record.stage = stage;
+    event_record.state = state;
+    event_record.margin = -1024;
+    for (int s = 0; s < 8; s++)
+      if (s != state && signed10(vec[s]) > event_record.margin) event_record.margin = signed10(vec[s]);
+    event_record.possible = set;
+    event_record.neighbour = neighbour;
+    for (int back = 1; back <= 2; back++)
+      event_record.this_pass[2 - back] = neighbour[2 - back] >= 0 && accepted_at[dbase + stage - back] == pass_count;
+    event_record.apriori = apriori;
+    event_record.flagged = flagged;
+    event_record.hard_read = hard_read;
+    events.push_back(event_record);
   endfunction
 
   // Extrinsic, hard decision and changed flag of one stage from alpha_k and beta_{k+1}

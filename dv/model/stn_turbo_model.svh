@@ -14,6 +14,11 @@ class stn_half_record;
   int flagged_words;  // flagged words in the extrinsic memory after it
   int changed_count;  // changed flags set
   bit crc_pass;
+  // kept only when the trace asks for detail
+  bit hard[];  // hard decisions after it, natural order
+  bit flag[];  // decided flags after it, natural order
+  int ext[];  // extrinsic memory after it, natural order
+  stn_esd_event events[$];  // decisions accepted in it
 
   function string describe();
     return $sformatf("h %0d dec %0d esd %0d new %0d total %0d metric %0d/%0d/%0d/%0d dstate rd %0d wr %0d bits %0d kept %0d flagged %0d changed %0d",
@@ -29,10 +34,14 @@ class stn_decode_trace;
   bit             x_flag[];  // decided flags of the extrinsic memory at the end
   bit             sign_holds;  // the sign-stability rule holds after the last half-iteration
   int             decided[2][];  // decided states of both decoders at the end, stage order
+  bit             detail;  // keep the hard decisions, flags and decisions of every half-iteration
 endclass
 
 // TURBO DECODER LOOP
 class stn_turbo_model;
+  // Diagnostic only: early state decision without the decided-bit exchange
+  static bit no_exchange = 1'b0;
+
   // Half-iterations until a stop rule holds, decisions of the last one in natural order.
   // A trace, when given, receives one record per half-iteration.
   static function void decode(desc_t d, input int d0[], input int d1[], input int d2[],
@@ -78,6 +87,8 @@ class stn_turbo_model;
     // comparison to the constructor without masking it to one bit.
     max_log = (d.mode == MODE_MAX_LOG);
     siso = new(k, max_log, int'(d.ext_scale));
+    siso.exchange = !no_exchange;
+    siso.keep_events = trace != null && trace.detail;
     interleaver = new[k];
     for (int j = 0; j < k; j++) interleaver[j] = stn_qpp_table::pi(k, int'(d.f1), int'(d.f2), j);
     x_ext = new[k];
@@ -165,6 +176,12 @@ class stn_turbo_model;
           if (changed[j]) record.changed_count++;
         end
         record.crc_pass = pass;
+        if (trace.detail) begin
+          record.hard = x_hard;
+          record.flag = x_flag;
+          record.ext = x_ext;
+          record.events = siso.events;
+        end
         trace.half.push_back(record);
       end
     end

@@ -1122,6 +1122,9 @@ module tb_stn_model;
           if (now >= 0 && j + 1 < w && siso.decided_state(dec, position + 1) >= 0)
             expect_true(stn_esd_model::connected(now, siso.decided_state(dec, position + 1)),
                         $sformatf("h %0d decoder %0d stages %0d and %0d not joined", h, dec + 1, position, position + 1));
+          if (now >= 0 && t == 0 && j == 2)
+            expect_true(stn_esd_model::forward_set(0, 2)[now],
+                        $sformatf("h %0d decoder %0d stage 2 in state %0d, not reached from state 0", h, dec + 1, now));
           if (now >= 0 && j + 2 < w && siso.decided_state(dec, position + 2) >= 0)
             expect_true(stn_esd_model::forward_set(now, 2)[siso.decided_state(dec, position + 2)],
                         $sformatf("h %0d decoder %0d stages %0d and %0d not joined", h, dec + 1, position, position + 2));
@@ -1217,6 +1220,74 @@ module tb_stn_model;
     esd_loop(d, llr, c, 8, x_hard, right, wrong);
     expect_true(right > 0, "S 2 decides");
     close_test("esd_strong");
+  endfunction
+
+  // Known start state. With the decoder's input limits the odd states of stage 2 stay at
+  // least 66 below the best even state (an exhaustive search of G and Lp at stages 0 and
+  // 1), so no odd candidate can arise there. What the rule changes is the floor of the
+  // states outside P_1 and P_2 in the vector of the backward unit, which moves the
+  // extrinsics of stages 1 and 2 in every pass with decisions, even when no stage is
+  // decided. Weak inputs at stages 0 and 1 leave some of those states a few steps above
+  // the floor, and strong inputs from stage 2 on follow a path out of state 1, so the
+  // backward metrics make them count.
+  function automatic void test_esd_start_state();
+    localparam int K40 = 40;
+    int  sys[];
+    int  par[];
+    int  apr[];
+    bit  hard_prev[];
+    bit  none[];
+    int  tail[6];
+    int  ext[2][];
+    bit  hard[];
+    bit  changed[];
+    bit  flag[];
+    int  state;
+    int  feedback;
+    stn_siso_model siso;
+    sys = new[K40];
+    par = new[K40];
+    apr = new[K40];
+    hard_prev = new[K40];
+    tail = '{0, 0, 0, 0, 0, 0};
+    state = 1;
+    for (int j = 0; j < K40; j++) begin
+      sys[j] = (j == 0) ? -10 : (j == 1) ? 0 : 31;
+      apr[j] = (j < 2) ? 0 : 127;
+      par[j] = (j == 0) ? 10 : 0;
+      if (j >= 2) begin
+        feedback = ((state >> 1) & 1) ^ (state & 1);
+        par[j] = ((feedback ^ (state >> 2) ^ (state & 1)) == 0) ? 31 : -31;
+        state = 4 * feedback + (state >> 1);
+      end
+    end
+
+    for (int dec = 0; dec < 2; dec++) begin
+      // decisions on with a threshold that no stage meets, against decisions off
+      siso = new(K40, 1'b0, 16);
+      siso.half_iteration_esd(dec, 1'b0, 1'b1, 1'b1, 1'b1, 255, sys, par, apr, hard_prev, none, tail,
+                              ext[1], hard, changed, flag);
+      expect_true(siso.decided_total == 0, "threshold 255 decides nothing");
+      siso = new(K40, 1'b0, 16);
+      siso.half_iteration(dec, 1'b0, 1'b1, sys, par, apr, hard_prev, tail, ext[0], hard, changed);
+      for (int j = 0; j < K40; j++) begin
+        if (j != 1 && j != 2)
+          expect_true(ext[0][j] == ext[1][j], $sformatf("decoder %0d: stage %0d extrinsic %0d without and %0d with decisions",
+                                                       dec + 1, j, ext[0][j], ext[1][j]));
+      end
+      expect_true(ext[0][1] != ext[1][1] && ext[0][2] != ext[1][2],
+                  $sformatf("decoder %0d: extrinsics of stages 1 and 2 are %0d, %0d without and %0d, %0d with decisions",
+                            dec + 1, ext[0][1], ext[0][2], ext[1][1], ext[1][2]));
+
+      // at the lowest threshold only even states are decided at stage 2
+      siso = new(K40, 1'b0, 16);
+      siso.half_iteration_esd(dec, 1'b0, 1'b1, 1'b1, 1'b1, 0, sys, par, apr, hard_prev, none, tail,
+                              ext[1], hard, changed, flag);
+      expect_true(siso.decided_state(dec, 0) < 0 && siso.decided_state(dec, 1) < 0, "stages 0 and 1 undecided");
+      expect_true(siso.decided_state(dec, 2) < 0 || stn_esd_model::forward_set(0, 2)[siso.decided_state(dec, 2)],
+                  $sformatf("decoder %0d: stage 2 decided in state %0d", dec + 1, siso.decided_state(dec, 2)));
+    end
+    close_test("esd_start_state");
   endfunction
 
   // A decoder that derives its own bit overrides a flagged word it read, and
@@ -1807,6 +1878,7 @@ module tb_stn_model;
     test_esd_precedence();
     test_esd_disagree();
     test_esd_first();
+    test_esd_start_state();
     test_counters();
     test_harq();
     test_encode();
