@@ -17,16 +17,19 @@ bracket a crossing. ``ACCURACY_JOBS`` sets the number of processes, and
 ``ACCURACY_SCALE`` takes a fraction of the frame counts for a quick check of
 the flow. ``ACCURACY_RUNS`` selects runs of the table below, and a run left out
 is reported as not run and fails the target. ``ACCURACY_ESD_THRESH`` and
-``ACCURACY_ESD_START`` set the early-state-decision run (default T = 50,
-S = 4, chosen below). ``ACCURACY_ARGS`` passes options to the script:
+``ACCURACY_ESD_START`` set the early-state-decision run (default T = 80,
+S = 4, the setting of the interface note for a job without CRC stopping, see
+section "Frames lost to early state decision"). ``ACCURACY_ARGS`` passes options to the script:
 ``--window LO HI`` simulates only the points from LO to HI dB, and ``--reuse
 FILE`` takes the runs that are not simulated from the ``points.txt`` of an
 earlier run.
 
 Three more targets, also outside CI, cover the energy targets:
 
-* ``make esd-study`` sweeps the early-state-decision threshold and start
-  iteration in the model at the 1% point,
+* ``make esd-study`` runs early-state-decision settings in the model on the
+  same frames as the decoder without it, for any stop rule and list of points,
+* ``make esd-loss`` replays every frame that such a run lost and finds its
+  first wrong decision,
 * ``make iter-study`` measures what sets the iteration count there,
 * ``make energy`` reads the block's own access counters in the top-level
   testbench, with early state decision on and off.
@@ -40,19 +43,23 @@ calls the rate recovery and the decode loop that ``stn_job_model`` calls, and
 keeps the decode trace for the access counts. Besides the plusargs of the
 reference model note, it takes these:
 
-======================= ======= ==============================================
-plusarg                 default meaning
-======================= ======= ==============================================
-``+FER_ESD``            0       1 enables early state decision
-``+FER_ESD_THRESH``     40      threshold T
-``+FER_ESD_START``      1       start iteration S
-``+FER_LIST_ERRORS``    0       1 adds a line ``frame_errors`` with the
-                                indices of the failed frames of each point
-======================= ======= ==============================================
+========================== ======= ===========================================
+plusarg                    default meaning
+========================== ======= ===========================================
+``+FER_ESD``               0       1 enables early state decision
+``+FER_ESD_THRESH``        40      threshold T
+``+FER_ESD_START``         1       start iteration S
+``+FER_LIST_ERRORS``       0       1 adds a line ``frame_errors`` with the
+                                   indices of the failed frames of each point
+``+FER_ESD_NO_EXCHANGE``   0       1 writes no decided bit, a diagnostic of
+                                   the model that the block does not have
+========================== ======= ===========================================
 
 Each point line then reads ``es_n0_db frames errors mean_iterations metric_rd
-metric_wr decided_rd decided_wr``, the last four being totals over the point's
-frames counted as in section "Early state decision" below.
+metric_wr decided_rd decided_wr boundary``, the last five being totals over
+the point's frames. The forward-metric and decided-state counts follow section
+"Early state decision" below, and the boundary count is the ``BOUNDARY``
+counter of the interface note.
 
 Each frame is a CRC24A block of
 K = 6,144 with (f1, f2) = (263, 480), rate matched at rv 0 with Ncb = KW and
@@ -139,7 +146,7 @@ each, on two processes in 24 minutes:
 
 .. code-block:: text
 
-   make accuracy ACCURACY_RUNS=log_map_esd \
+   make accuracy ACCURACY_RUNS=log_map_esd ACCURACY_ESD_THRESH=50 \
      ACCURACY_ARGS="--window -4.3 -4.0 --reuse <points.txt of the full run>"
 
 The float and log_map points of that run were taken from the full run through
@@ -173,13 +180,15 @@ CRC stop, mean full iterations at FER 1%  5.86                     3      missed
   "Iterations at the 1% point" shows that an ideal stop cannot meet it either.
 * Max-log with scale 11/16 costs another 0.14 dB against the fixed log-MAP
   decoder. It has no target of its own.
-* Early state decision at its default setting (T = 50, S = 4) keeps the
+* Early state decision at the former default (T = 50, S = 4) keeps the
   accuracy target with a gap of 0.173 dB. On the same frames it fails at most
-  two more frames in 1,500 at -4.3 to -4.1 dB, but at -4.0 dB it
-  fails 14 frames where the decoder without it fails 3. With six iterations
-  and no stop, decisions keep being made after the block has converged or
-  stalled, and a wrong one stays for the job. We have not run the points
-  beyond -4.0 dB, so the size of this floor is not known.
+  two more frames in 1,500 at -4.3 to -4.1 dB, but at -4.0 dB it fails 14
+  frames where the decoder without it fails 3. Section "Frames lost to early
+  state decision" measures this floor up to -3.6 dB and replaces the default
+  by T = 80. The accuracy run has not been repeated at T = 80. On the frames
+  of that section, T = 80 fails exactly the frames that the decoder without
+  early state decision fails at every point from -4.3 to -3.6 dB, so its FER
+  curve there is that of the decoder without it.
 
 We have not split the log-MAP gap by source (channel quantization, 8-bit
 extrinsics, the correction table, 32-stage windows with boundary vectors from
@@ -251,7 +260,9 @@ off           0.0100                5.830    23.320                0.000
 ====== ====== ====== ===== ====== ========== ============ ====== ============
 
 The table comes from ``make esd-study ESD_STUDY_THRESHOLDS="30 40 50 60 80"
-ESD_STUDY_STARTS="1 4"``. An earlier sweep with T = 20 and 120 and S = 2, 3
+ESD_STUDY_STARTS="1 4"``, run before the study took the seeds of its frames
+from the Es/N0 of the point and before the known-start-state rule of the
+decoder note, so a new run decodes other frames. An earlier sweep with T = 20 and 120 and S = 2, 3
 and 5 gave the same state-metric figures pattern: T = 20 fails every frame,
 T = 120 saves nothing, and S changes neither the FER nor the saving.
 
@@ -300,9 +311,255 @@ before the CRC stop ends the job, and even the bound that accepts only correct
 states saves 6.7% at T = 40. The rule of the decoder note is therefore kept,
 and the 15% target is listed as missed.
 
-We keep T = 50 and S = 4 as the default setting of the accuracy and energy
-runs. It has the largest saving that loses no frame, and its accuracy is
-given in the results above.
+T = 50 and S = 4 was the default of the accuracy and energy runs, because it
+had the largest saving that lost no frame of this study. The next section
+shows that it loses frames above the 1% point in every stop mode, and the
+default is now T = 80.
+
+Frames lost to early state decision
+-----------------------------------
+
+At T = 50 and S = 4 the decoder with early state decision fails frames that
+the decoder without it decodes, both with six iterations and no stop and with
+the CRC stop and a limit of eight. We measured the loss on the same frames
+with ``make esd-study``, which seeds every job from the Es/N0 of its point and
+the job number. The settings of one point therefore decode the same frames in
+every stop mode, and a run can be extended by more jobs later.
+
+.. code-block:: text
+
+   make esd-study ESD_STUDY_NAME=none6 ESD_STUDY_STOP=none ESD_STUDY_LIMIT=6 \
+     ESD_STUDY_ES_N0="-4.3 -4.2 -4.1 -4.0 -3.9 -3.8 -3.7 -3.6" \
+     ESD_STUDY_FRAMES="250 250 250 500 500 750 750 750"
+   make esd-study ESD_STUDY_NAME=crc8 ESD_STUDY_STOP=crc ESD_STUDY_LIMIT=8 \
+     ESD_STUDY_ES_N0=... ESD_STUDY_FRAMES=...     (the same points and frames)
+
+Both runs took T = 50 and 80 with S = 4 (``ESD_STUDY_THRESHOLDS`` and
+``ESD_STUDY_STARTS``). The machine was shared, so the frame counts are those
+that three processes could decode in the time we had, 4,000 frames per
+setting and stop mode, and not the several thousand per point that a rate of
+1e-3 needs. A point of 750 frames without a loss bounds the loss rate below
+4e-3 (95% confidence). The runs used the model before the known-start-state
+rule. Every lost frame was replayed with the final model and is lost there as
+well, and the rule can only change the extrinsics of stages 1 and 2 of
+engine 0.
+
+Six iterations, no stop:
+
+========== ====== ======= ======== ==== ====== ======== ==== ======
+Es/N0 (dB) frames FER off FER T=50 lost saving FER T=80 lost saving
+========== ====== ======= ======== ==== ====== ======== ==== ======
+-4.30      250    0.3680  0.3680   0    3.84%  0.3680   0    0.17%
+-4.20      250    0.1320  0.1320   0    8.78%  0.1320   0    0.74%
+-4.10      250    0.0480  0.0520   1    13.90% 0.0480   0    2.12%
+-4.00      500    0.0040  0.0100   3    21.26% 0.0040   0    5.44%
+-3.90      500    0.0000  0.0040   2    27.58% 0.0000   0    9.86%
+-3.80      750    0.0000  0.0027   2    33.08% 0.0000   0    14.83%
+-3.70      750    0.0000  0.0013   1    37.24% 0.0000   0    19.23%
+-3.60      750    0.0000  0.0013   1    40.89% 0.0000   0    23.58%
+========== ====== ======= ======== ==== ====== ======== ==== ======
+
+CRC stop, limit 8 (mean full iterations without early state decision in the
+last column):
+
+========== ====== ======= ======== ==== ====== ======== ==== ====== ==========
+Es/N0 (dB) frames FER off FER T=50 lost saving FER T=80 lost saving iterations
+========== ====== ======= ======== ==== ====== ======== ==== ====== ==========
+-4.30      250    0.0400  0.0400   0    2.75%  0.0400   0    0.07%  6.05
+-4.20      250    0.0000  0.0040   1    3.29%  0.0000   0    0.11%  5.40
+-4.10      250    0.0000  0.0040   1    3.41%  0.0000   0    0.10%  4.97
+-4.00      500    0.0000  0.0040   2    3.89%  0.0000   0    0.10%  4.51
+-3.90      500    0.0000  0.0040   2    4.10%  0.0000   0    0.12%  4.13
+-3.80      750    0.0000  0.0013   1    4.95%  0.0000   0    0.20%  3.88
+-3.70      750    0.0000  0.0000   0    4.55%  0.0000   0    0.17%  3.61
+-3.60      750    0.0000  0.0013   1    4.68%  0.0000   0    0.26%  3.42
+========== ====== ======= ======== ==== ====== ======== ==== ====== ==========
+
+"Lost" counts frames that fail with the setting and pass without it, and
+"saving" is that of the forward-metric accesses per bit against the same
+frames without early state decision. No setting passed a frame that failed
+without it. T = 50 loses 10 frames in
+4,000 without a stop and 8 with the CRC stop, spread from -4.2 to -3.6 dB
+with no sign of a floor that falls with Es/N0. Seven frames are lost in both
+modes. T = 80 loses none.
+
+First wrong decisions
+~~~~~~~~~~~~~~~~~~~~~
+
+``make esd-loss`` replays each lost frame (``dv/energy/stn_esd_diag.sv``)
+with early state decision off, on, and on with the decided-bit exchange turned
+off, which is a diagnostic switch of the model (``+FER_ESD_NO_EXCHANGE`` of
+the frame error program) and not a feature of the block. It follows both
+encoders' state paths and takes as the first wrong decision the earliest
+accepted state off the path, in half-iteration order and, within one, by
+local index, because the engines run in lockstep. A decided bit can be wrong
+only when one of its two states is, so the first wrong decision is always a
+state. The table gives the frames lost without a stop. Seven of the eight
+CRC-stop losses are frames of this table, with the same first wrong decision.
+The eighth is frame 227 of job 580001 at -4.2 dB (h = 12, decoder 2, engine
+0, local index 533, margin 51, one wrong a-priori value of 43 among its
+inputs). All eight run to the iteration limit, because the CRC never passes.
+
+===== ====== ===== == === ====== ===== ====== === ====== ========== ============ ========= ======= =======================
+Es/N0 job    frame h  dec engine local window pos margin neighbours wrong inputs hard bits changed errors without exchange
+===== ====== ===== == === ====== ===== ====== === ====== ========== ============ ========= ======= =======================
+-4.10 590001 66    12 2   3      453   14     5   56     none       1/1 (60)     0         4       1
+-4.00 600002 24    8  2   2      301   9      13  55     k-1        1/1 (47)     1         14      0
+-4.00 600002 187   10 2   1      413   12     29  52     k-1        1/1 (44)     1         7       0
+-4.00 600002 192   11 1   1      635   19     27  54     k-2 k-1    1/1 (53)     0         1       0
+-3.90 610001 22    7  1   1      1046  32     22  53     none       1/1 (21)     1         100     4
+-3.90 610002 66    10 2   0      1114  34     26  52     k-2 k-1    1/2 (53)     0         4       0
+-3.80 620001 158   10 2   0      974   30     14  54     k-2 k-1    1/2 (42)     0         1       0
+-3.80 620001 241   7  1   2      1236  38     20  52     none       1/1 (35)     1         49      0
+-3.70 630001 48    10 2   1      1184  37     0   51     k-2 k-1    1/0 (67)     0         2       0
+-3.60 640002 190   10 2   1      87    2      23  58     k-2 k-1    1/2 (44)     1         0       1
+===== ====== ===== == === ====== ===== ====== === ====== ========== ============ ========= ======= =======================
+
+The columns give the half-iteration h and decoder of the decision, its engine,
+local index, window and position in the window, and its margin, the distance
+of the second-largest forward metric below zero. "Neighbours" names the
+stages k - 2 and k - 1 that were decided, all of them on the path and most
+accepted earlier in the same pass. "Wrong inputs" counts, among the inputs
+k - 3 to k - 1 that form the state, those whose a-priori value and those whose
+systematic value point away from the sent bit, with the largest wrong a-priori
+magnitude in parentheses. "Hard bits" counts the wrong hard decisions read
+with those three a-priori values. "Changed" is the number of changed flags of
+the previous half-iteration, of all 6,144. The last column gives the bits in
+error of the replay without the decided-bit exchange.
+
+* Where: nowhere in particular. The decisions lie in all four engines, in
+  windows 2 to 38 and at positions 0 to 29 of a window, none in the first
+  window of a segment. No first wrong decision is next to a segment boundary, whose
+  forward vector comes from the previous half-iteration, and the one at
+  position 0 of a window does not use a boundary vector, because decisions
+  use forward metrics only. They come in half-iterations 7 to 12, from the
+  first half-iteration with decisions to the last.
+* How: every first wrong decision has exactly one of its three inputs with an
+  a-priori value of the wrong sign (magnitude 21 to 67), and the systematic
+  value is wrong at up to two of them. When stage k - 1 is decided, the
+  forward metrics of stage k weigh the two branches out of one state, so the
+  decision is a hard decision of input k - 1 from its own systematic,
+  a-priori and parity values. In frame 24 of job 600002, the a-priori value
+  -47 and the parity value -14 of stage 300 outweigh a systematic value of +6
+  by 55. Every margin lies between 51 and 58.
+* Settled: the decoders had settled. The previous half-iteration changed 0
+  to 14 hard decisions in eight frames (49 and 100 in the other two), and
+  the hard decisions read at the three inputs were right in five frames.
+  Within eight stages of the decision, the decoder without early state
+  decision read the same hard decisions, and its own pass h had them all
+  right in eight frames, because its backward metrics correct what the
+  forward metrics get wrong.
+* Flagged words: only one first wrong decision had flagged words among its
+  inputs, all three of them right. None came in as a wrong flagged word, and
+  none could, because a wrong decided bit needs a wrong state first.
+* Lock-in: without the decided-bit exchange seven of the ten frames pass
+  without a stop, and all eight pass with the CRC stop. A wrong decided bit
+  is kept by the other decoder as a flagged word, drives it into wrong
+  decisions of its own (5 to 78 wrong states per frame by the end, some at
+  margins of 100), and the CRC never passes again. In the three frames that
+  still fail without the exchange, the implied vectors of the wrong states
+  alone hold the wrong bits.
+
+The losses are therefore inherent to the threshold and not a fault of the
+rule or of its implementation at segment or window boundaries. A decision
+rests on forward metrics, which do not include the backward information that
+the decoder uses to correct its a-priori values, and T = 50 is passed by one
+wrong a-priori value of ordinary size. The single-branch margin that a
+decision needs is at most ``|G| + |Lp|`` = 88 + 31 = 119, so T = 120 and above
+decides nothing, and a threshold between T = 80 and that limit asks for a
+wrong a-priori close to saturation at the input that decides.
+
+Firmware rule
+~~~~~~~~~~~~~
+
+The interface note, section "Early state decision settings", gives firmware
+T = 80 and S = 4 in every stop mode, and the accuracy and energy runs use
+them (``ACCURACY_ESD_THRESH`` and ``ENERGY_THRESH`` are 80). At the measured
+points T = 80 lost no frame in any stop mode, and the saving that it gives up
+is small where the CRC stop ends the job (section "Saving under each stop
+rule").
+
+Saving under each stop rule
+---------------------------
+
+The energy target asks for 15% fewer state-metric accesses at the 1% point
+and does not fix the stop rule. The savings of 15% to 30% in J. Lindblom,
+*Turbo Decoding with Early State Decisions*, Linköping University, 2008
+(Section 5.2.2) were measured with its stop rule, which ends a frame when
+every bit kept its sign for three iterations (Section 5.1.1). We take that as
+a sign count of 3, three consecutive iterations without a changed hard
+decision. We ran ``make esd-study`` at the 1% point of each configuration,
+with 1,000 frames and T = 50 and 80 at S = 4. "Sign" below is the sign count of
+3 with the CRC stop off, and "CRC stop and sign" has both rules on.
+
+.. code-block:: text
+
+   make esd-study ESD_STUDY_NAME=point_crc ESD_STUDY_STOP=crc
+   make esd-study ESD_STUDY_NAME=point_sign ESD_STUDY_STOP=sign
+   make esd-study ESD_STUDY_NAME=point_both ESD_STUDY_STOP=both
+   make esd-study ESD_STUDY_NAME=point_none ESD_STUDY_STOP=none \
+     ESD_STUDY_LIMIT=6 ESD_STUDY_ES_N0=-4.06
+
+The CRC, sign and combined runs have a limit of eight iterations and use
+-4.26 dB, the 1% point of the crc_stop run, where all three fail 0.8% of
+their frames without early state decision. The run without a stop uses
+-4.06 dB, the 1% point of the log_map run, but its own frames fail 2.2%
+there. The sweep of the previous section puts its 1% point near -4.04 dB,
+between this run and -4.0 dB, where T = 80 saves 5.4% (T = 50 21.3%, with
+three frames lost). These runs used the final model.
+
+=================== ===== ======= ==== ========== ======= ========= =========
+configuration       T     FER     lost iterations forward forward   decided
+                                                  metric  metric    state
+                                                  saving  and       per bit
+                                                          boundary
+                                                          saving
+=================== ===== ======= ==== ========== ======= ========= =========
+CRC stop            off   0.0080       5.86
+\                   50    0.0090  1    5.86       2.76%   2.68%     0.169
+\                   80    0.0080  0    5.86       0.07%   0.07%     0.005
+sign count 3        off   0.0080       8.00
+\                   50    0.0140  6    8.00       22.73%  22.09%    1.331
+\                   80    0.0080  0    8.00       8.30%   8.07%     0.550
+CRC stop and sign   off   0.0080       5.86
+\                   50    0.0090  1    5.86       2.76%   2.68%     0.169
+\                   80    0.0080  0    5.86       0.07%   0.07%     0.005
+no stop, limit 6    off   0.0220       6.00
+\                   50    0.0270  5    6.00       17.26%  16.79%    0.842
+\                   80    0.0220  0    6.00       3.36%   3.26%     0.185
+=================== ===== ======= ==== ========== ======= ========= =========
+
+The saving is taken against the same frames without early state decision.
+The forward-metric count is two accesses per undecided stage and
+half-iteration. The boundary count adds the ``BOUNDARY`` counter of the
+interface note, 4 (NW - 1) writes per half-iteration and as many reads from
+the third on, because the boundary vectors hold backward metrics. It
+dilutes the saving by about 3% of itself (0.67 of 24.67 accesses per bit at
+six iterations). The decided-state column counts word reads and writes.
+
+* No configuration meets both energy targets with a setting that keeps every
+  frame. At T = 80 the saving is 0.07% with the CRC stop, with or without the
+  sign count, 8.3% with the sign count alone and 3.4% without a stop, all
+  against 15%, and the mean is 5.86, 8.00 or 6 full iterations against 3.
+* T = 50 passes 15% with the sign count (22.7%) and without a stop (17.3%),
+  as in the thesis, but it loses six and five frames in 1,000 there, so it
+  does not count as meeting the target.
+* The sign count of 3 almost never stops a frame before the limit at this
+  point: the mean is 8.00 iterations with and without early state decision.
+  Its saving comes from the iterations after convergence that the limit
+  forces, which is why it is the largest.
+* With the CRC stop, the sign count changes nothing at this point, because
+  the CRC passes first in every frame that the sign count would stop.
+
+The boundary memory is accessed in full even at decided window starts. The
+decoder note stores every boundary vector exactly as the backward recursion
+produced it and leaves the backward recursion unchanged by decisions, so a
+vector at a decided stage is still read, and every state of it enters the
+extrinsics of the window before. Skipping those accesses needs a new rule
+(for example, starting the window from the implied vector of the decided
+state), which changes the decoded arithmetic. It could save at most the
+boundary share of 2.7% times the fraction of decided window starts, so we
+did not pursue it.
 
 Energy run
 ----------
@@ -310,13 +567,22 @@ Energy run
 ``make energy`` checks the saving on the block itself. It runs the ``energy``
 test of the top-level testbench (``dv/energy/energy.py`` calls the simulator)
 on six seeds of 16 jobs each at -4.26 dB, once with early state decision off
-and once on at T = 50 and S = 4. Each seed gives the same jobs either way:
+and once on at ``ENERGY_THRESH`` and ``ENERGY_START`` (T = 80 and S = 4 by
+default). Each seed gives the same jobs either way:
 K = 6,144 with the LTE pair, rv 0, Ncb = KW, E = 18,444, CRC24A with the CRC
 stop on, limit 8 and log-MAP. The script pairs the jobs, sums the counters of
-the completions and fails when the saving is below 15%, when a run lacks its
-PASS verdict or a job its counters, or when a job ends with an error status.
+the completions and fails when the saving of the forward-metric and boundary
+accesses together is below 15%, when a run lacks its PASS verdict or a job its
+counters, or when a job ends with an error status. It reports the saving of
+the forward-metric accesses alone as well. The ``energy`` test fixes the CRC
+stop, the sign count of 0 and the limit of eight, so the other configurations
+of section "Saving under each stop rule" cannot be run on the block until the
+test takes them as plusargs.
 ``ENERGY_SEEDS``, ``ENERGY_JOBS``, ``ENERGY_THRESH``, ``ENERGY_START`` and
 ``ENERGY_PARALLEL`` change the run.
+
+The table below was measured at T = 50, before the boundary accesses were
+counted with the state metrics, and has not been repeated at T = 80.
 
 ========================================= ========== ========== ====== ======
 per decoded bit, 96 jobs                  ESD off    ESD on     target result

@@ -229,6 +229,31 @@ with SB_WRITE clear must have E at most ``Ncb - 3 ND - 2F``, so it makes a
 single walk of the circular buffer. With SB_WRITE set, E can be up to 32,767,
 because the further walks read back the soft-buffer output.
 
+Early state decision settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The threshold T (THRESH) and the start iteration S (START) trade SRAM
+accesses against frames lost to wrong decisions, and a wrong decided state
+stays for the job. Firmware should use these settings:
+
+============================= ====== ====== ====================================
+stop rules of the job         T      S      note
+============================= ====== ====== ====================================
+CRC stop, sign count 0        80     4      saves little, the CRC stop ends
+                                            most jobs before decisions pay off
+CRC stop and sign count       80     4
+sign count only               80     4
+neither (iteration limit)     80     4
+============================= ====== ====== ====================================
+
+A lower threshold must not be used in any stop mode. T = 50 with S = 4 lost
+frames that the decoder without early state decision decodes, with the CRC
+stop and without a stop, at K = 6,144 and rate 1/3 from -4.2 to -3.6 dB Es/N0.
+T = 80 with S = 4 lost none of the same frames in any stop mode. A threshold
+of 120 or more decides no stage. The measurements, their points and the
+savings of each stop mode are in the accuracy note (``accuracy.rst``), section
+"Frames lost to early state decision".
+
 Completion
 ----------
 
