@@ -262,8 +262,8 @@ off           0.0100                5.830    23.320                0.000
 The table comes from ``make esd-study ESD_STUDY_THRESHOLDS="30 40 50 60 80"
 ESD_STUDY_STARTS="1 4"``, run before the study took the seeds of its frames
 from the Es/N0 of the point and before the known-start-state rule of the
-decoder note, so a new run decodes other frames. An earlier sweep with T = 20 and 120 and S = 2, 3
-and 5 gave the same state-metric figures pattern: T = 20 fails every frame,
+decoder note, so a new run decodes other frames. An earlier sweep with
+T = 20 and 120 and S = 2, 3 and 5 gave the same state-metric figures pattern: T = 20 fails every frame,
 T = 120 saves nothing, and S changes neither the FER nor the saving.
 
 * The energy target is missed. No setting that keeps the FER saves more than
@@ -333,62 +333,80 @@ every stop mode, and a run can be extended by more jobs later.
      ESD_STUDY_FRAMES="250 250 250 500 500 750 750 750"
    make esd-study ESD_STUDY_NAME=crc8 ESD_STUDY_STOP=crc ESD_STUDY_LIMIT=8 \
      ESD_STUDY_ES_N0=... ESD_STUDY_FRAMES=...     (the same points and frames)
+   make esd-study ESD_STUDY_NAME=none6_more ESD_STUDY_STOP=none ESD_STUDY_LIMIT=6 \
+     ESD_STUDY_ES_N0="-4.0 -3.9 -3.8 -3.7 -3.6" ESD_STUDY_THRESHOLDS=80 \
+     ESD_STUDY_ARGS="--first-chunk 3"
+   make esd-study ESD_STUDY_NAME=crc8_more ...   (the same for the CRC stop)
 
-Both runs took T = 50 and 80 with S = 4 (``ESD_STUDY_THRESHOLDS`` and
-``ESD_STUDY_STARTS``). The machine was shared, so the frame counts are those
-that three processes could decode in the time we had, 4,000 frames per
-setting and stop mode, and not the several thousand per point that a rate of
-1e-3 needs. A point of 750 frames without a loss bounds the loss rate below
-4e-3 (95% confidence). The runs used the model before the known-start-state
+The first two runs took T = 50 and 80 with S = 4 (``ESD_STUDY_THRESHOLDS`` and
+``ESD_STUDY_STARTS``). The other two added T = 80 and the decoder without early
+state decision on 1,000 more frames at each point from -4.0 to -3.6 dB, so
+T = 50 ran on 4,000 frames and T = 80 on 9,000 in each stop mode. The
+machine was shared, so these are the counts that three processes could decode
+in the time we had, and not the several thousand per point that a rate of
+1e-3 needs. A point of 1,750 frames without a loss bounds the loss rate below
+1.7e-3 (95% confidence), and one of 750 frames below 4e-3. The runs used the model before the known-start-state
 rule. Every lost frame was replayed with the final model and is lost there as
 well, and the rule can only change the extrinsics of stages 1 and 2 of
 engine 0.
 
+Each setting is compared with the decoder without early state decision on its
+own frames, whose FER is given beside it.
+
 Six iterations, no stop:
 
-========== ====== ======= ======== ==== ====== ======== ==== ======
-Es/N0 (dB) frames FER off FER T=50 lost saving FER T=80 lost saving
-========== ====== ======= ======== ==== ====== ======== ==== ======
--4.30      250    0.3680  0.3680   0    3.84%  0.3680   0    0.17%
--4.20      250    0.1320  0.1320   0    8.78%  0.1320   0    0.74%
--4.10      250    0.0480  0.0520   1    13.90% 0.0480   0    2.12%
--4.00      500    0.0040  0.0100   3    21.26% 0.0040   0    5.44%
--3.90      500    0.0000  0.0040   2    27.58% 0.0000   0    9.86%
--3.80      750    0.0000  0.0027   2    33.08% 0.0000   0    14.83%
--3.70      750    0.0000  0.0013   1    37.24% 0.0000   0    19.23%
--3.60      750    0.0000  0.0013   1    40.89% 0.0000   0    23.58%
-========== ====== ======= ======== ==== ====== ======== ==== ======
+========== ====== ======= ======== ==== ====== ====== ======= ======== ==== ======
+Es/N0 (dB) frames FER off FER T=50 lost saving frames FER off FER T=80 lost saving
+========== ====== ======= ======== ==== ====== ====== ======= ======== ==== ======
+-4.30      250    0.3680  0.3680   0    3.84%  250    0.3680  0.3680   0    0.17%
+-4.20      250    0.1320  0.1320   0    8.78%  250    0.1320  0.1320   0    0.74%
+-4.10      250    0.0480  0.0520   1    13.90% 250    0.0480  0.0480   0    2.12%
+-4.00      500    0.0040  0.0100   3    21.26% 1,500  0.0027  0.0027   0    5.33%
+-3.90      500    0.0000  0.0040   2    27.58% 1,500  0.0013  0.0013   0    9.82%
+-3.80      750    0.0000  0.0027   2    33.08% 1,750  0.0000  0.0000   0    14.63%
+-3.70      750    0.0000  0.0013   1    37.24% 1,750  0.0000  0.0000   0    19.10%
+-3.60      750    0.0000  0.0013   1    40.89% 1,750  0.0000  0.0000   0    23.66%
+========== ====== ======= ======== ==== ====== ====== ======= ======== ==== ======
 
-CRC stop, limit 8 (mean full iterations without early state decision in the
-last column):
+CRC stop, limit 8:
 
-========== ====== ======= ======== ==== ====== ======== ==== ====== ==========
-Es/N0 (dB) frames FER off FER T=50 lost saving FER T=80 lost saving iterations
-========== ====== ======= ======== ==== ====== ======== ==== ====== ==========
--4.30      250    0.0400  0.0400   0    2.75%  0.0400   0    0.07%  6.05
--4.20      250    0.0000  0.0040   1    3.29%  0.0000   0    0.11%  5.40
--4.10      250    0.0000  0.0040   1    3.41%  0.0000   0    0.10%  4.97
--4.00      500    0.0000  0.0040   2    3.89%  0.0000   0    0.10%  4.51
--3.90      500    0.0000  0.0040   2    4.10%  0.0000   0    0.12%  4.13
--3.80      750    0.0000  0.0013   1    4.95%  0.0000   0    0.20%  3.88
--3.70      750    0.0000  0.0000   0    4.55%  0.0000   0    0.17%  3.61
--3.60      750    0.0000  0.0013   1    4.68%  0.0000   0    0.26%  3.42
-========== ====== ======= ======== ==== ====== ======== ==== ====== ==========
+========== ====== ======= ======== ==== ====== ====== ======= ======== ==== ======
+Es/N0 (dB) frames FER off FER T=50 lost saving frames FER off FER T=80 lost saving
+========== ====== ======= ======== ==== ====== ====== ======= ======== ==== ======
+-4.30      250    0.0400  0.0400   0    2.75%  250    0.0400  0.0400   0    0.07%
+-4.20      250    0.0000  0.0040   1    3.29%  250    0.0000  0.0000   0    0.11%
+-4.10      250    0.0000  0.0040   1    3.41%  250    0.0000  0.0000   0    0.10%
+-4.00      500    0.0000  0.0040   2    3.89%  1,500  0.0007  0.0007   0    0.12%
+-3.90      500    0.0000  0.0040   2    4.10%  1,500  0.0000  0.0000   0    0.15%
+-3.80      750    0.0000  0.0013   1    4.95%  1,750  0.0000  0.0000   0    0.18%
+-3.70      750    0.0000  0.0000   0    4.55%  1,750  0.0000  0.0000   0    0.21%
+-3.60      750    0.0000  0.0013   1    4.68%  1,750  0.0000  0.0000   0    0.25%
+========== ====== ======= ======== ==== ====== ====== ======= ======== ==== ======
 
 "Lost" counts frames that fail with the setting and pass without it, and
 "saving" is that of the forward-metric accesses per bit against the same
 frames without early state decision. No setting passed a frame that failed
-without it. T = 50 loses 10 frames in
-4,000 without a stop and 8 with the CRC stop, spread from -4.2 to -3.6 dB
-with no sign of a floor that falls with Es/N0. Seven frames are lost in both
-modes. T = 80 loses none.
+without it. T = 50 loses 10 frames in 4,000 without a stop and 8 with the CRC
+stop, spread from -4.2 to -3.6 dB, and the loss rate hardly falls over that
+range, so it is an error floor. Seven frames are lost in both modes. T = 80
+loses none of 9,000 in either mode. On the frames of the T = 50 run, the mean
+number of full iterations with the CRC stop falls from 6.05 at -4.3 dB to 3.42
+at -3.6 dB and is the same with and without early state decision to within
+0.012.
 
 First wrong decisions
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make esd-loss`` replays each lost frame (``dv/energy/stn_esd_diag.sv``)
-with early state decision off, on, and on with the decided-bit exchange turned
-off, which is a diagnostic switch of the model (``+FER_ESD_NO_EXCHANGE`` of
+``make esd-loss`` replays each frame that a study lost at ``ESD_LOSS_THRESH``
+(50 by default) with ``dv/energy/stn_esd_diag.sv``:
+
+.. code-block:: text
+
+   make esd-loss ESD_STUDY_NAME=none6 ESD_STUDY_STOP=none ESD_STUDY_LIMIT=6
+   make esd-loss ESD_STUDY_NAME=crc8 ESD_STUDY_STOP=crc
+
+The replay decodes the frame with early state decision off, on, and on with
+the decided-bit exchange turned off, which is a diagnostic switch of the model (``+FER_ESD_NO_EXCHANGE`` of
 the frame error program) and not a feature of the block. It follows both
 encoders' state paths and takes as the first wrong decision the earliest
 accepted state off the path, in half-iteration order and, within one, by
@@ -429,8 +447,8 @@ error of the replay without the decided-bit exchange.
 
 * Where: nowhere in particular. The decisions lie in all four engines, in
   windows 2 to 38 and at positions 0 to 29 of a window, none in the first
-  window of a segment. No first wrong decision is next to a segment boundary, whose
-  forward vector comes from the previous half-iteration, and the one at
+  window of a segment. No first wrong decision is next to a segment boundary,
+  whose forward vector comes from the previous half-iteration, and the one at
   position 0 of a window does not use a boundary vector, because decisions
   use forward metrics only. They come in half-iterations 7 to 12, from the
   first half-iteration with decisions to the last.
@@ -442,7 +460,7 @@ error of the replay without the decided-bit exchange.
   a-priori and parity values. In frame 24 of job 600002, the a-priori value
   -47 and the parity value -14 of stage 300 outweigh a systematic value of +6
   by 55. Every margin lies between 51 and 58.
-* Settled: the decoders had settled. The previous half-iteration changed 0
+* Settled: the decoders had mostly settled. The previous half-iteration changed 0
   to 14 hard decisions in eight frames (49 and 100 in the other two), and
   the hard decisions read at the three inputs were right in five frames.
   Within eight stages of the decision, the decoder without early state
@@ -464,10 +482,12 @@ The losses are therefore inherent to the threshold and not a fault of the
 rule or of its implementation at segment or window boundaries. A decision
 rests on forward metrics, which do not include the backward information that
 the decoder uses to correct its a-priori values, and T = 50 is passed by one
-wrong a-priori value of ordinary size. The single-branch margin that a
-decision needs is at most ``|G| + |Lp|`` = 88 + 31 = 119, so T = 120 and above
-decides nothing, and a threshold between T = 80 and that limit asks for a
-wrong a-priori close to saturation at the input that decides.
+wrong a-priori value of ordinary size. The margin of any candidate is at most
+what its last branch gives over the other input out of the same state,
+``|G| + |Lp|`` = 88 + 31 plus a correction of 3, so T = 122 and above decides
+nothing. Where the previous state is certain, a threshold of 80 asks for a
+wrong ``G`` of at least 49 together with a wrong parity value of full size at
+the input that decides, or a wrong ``G`` close to saturation.
 
 Firmware rule
 ~~~~~~~~~~~~~
@@ -475,9 +495,9 @@ Firmware rule
 The interface note, section "Early state decision settings", gives firmware
 T = 80 and S = 4 in every stop mode, and the accuracy and energy runs use
 them (``ACCURACY_ESD_THRESH`` and ``ENERGY_THRESH`` are 80). At the measured
-points T = 80 lost no frame in any stop mode, and the saving that it gives up
-is small where the CRC stop ends the job (section "Saving under each stop
-rule").
+points T = 80 lost no frame in any stop mode. It gives up 3% to 5% of saving
+with the CRC stop, and most of it at the 1% point without a stop or with the
+sign count alone (section "Saving under each stop rule").
 
 Saving under each stop rule
 ---------------------------
@@ -505,7 +525,7 @@ The CRC, sign and combined runs have a limit of eight iterations and use
 their frames without early state decision. The run without a stop uses
 -4.06 dB, the 1% point of the log_map run, but its own frames fail 2.2%
 there. The sweep of the previous section puts its 1% point near -4.04 dB,
-between this run and -4.0 dB, where T = 80 saves 5.4% (T = 50 21.3%, with
+between this run and -4.0 dB, where T = 80 saves 5.3% (T = 50 21.3%, with
 three frames lost). These runs used the final model.
 
 =================== ===== ======= ==== ========== ======= ========= =========
@@ -581,25 +601,29 @@ test takes them as plusargs.
 ``ENERGY_SEEDS``, ``ENERGY_JOBS``, ``ENERGY_THRESH``, ``ENERGY_START`` and
 ``ENERGY_PARALLEL`` change the run.
 
-The table below was measured at T = 50, before the boundary accesses were
-counted with the state metrics, and has not been repeated at T = 80.
+We ran ``make energy`` at the new default and again with
+``ENERGY_THRESH=50``. Every job of both runs passed the scoreboard against the
+model, with the known-start-state rule in the model and the block before it.
 
-========================================= ========== ========== ====== ======
-per decoded bit, 96 jobs                  ESD off    ESD on     target result
-========================================= ========== ========== ====== ======
-forward-metric reads and writes           22.958     22.296
-saving of forward-metric accesses                    2.9%       15%    missed
-decided-state word reads and writes       0          0.173
-mean full iterations                      5.74       5.74       3      missed
-jobs with a CRC failure                   0          0
-========================================= ========== ========== ====== ======
+========================================= ======= ======= ======= ====== ======
+per decoded bit, 96 jobs                  ESD off T = 50  T = 80  target result
+========================================= ======= ======= ======= ====== ======
+forward-metric reads and writes           22.958  22.296  22.940
+boundary reads and writes                 0.642   0.641   0.641
+saving of forward-metric accesses                 2.88%   0.08%
+saving with the boundary accesses                 2.81%   0.08%   15%    missed
+decided-state word reads and writes       0       0.173   0.005
+mean full iterations                      5.74    5.74    5.74    3      missed
+jobs with a CRC failure                   0       0       0
+========================================= ======= ======= ======= ====== ======
 
-Every job passed the scoreboard against the model in both runs. Without early
-state decision, every job read and wrote its forward-metric arrays exactly K
-times per half-iteration. The block's counters agree with the model study
-(2.6% and 0.16 decided-state accesses per bit on other frames), so the miss
-is one of the decision rule and not of the RTL. The decided-state accesses
-(0.17 per bit) stay well below the state-metric accesses saved (0.66 per bit).
+Without early state decision, every job read and wrote its forward-metric
+arrays exactly K times per half-iteration. The block's counters agree with the
+model (2.76% and 0.07% on the 1,000 frames of section "Saving under each stop
+rule"), so the miss is one of the decision rule and not of the RTL. The
+boundary accesses do not change with early state decision and dilute the
+saving slightly. The forward-metric figures at T = 50 equal those of the run
+before the boundary accesses were counted.
 
 Iterations at the 1% point
 --------------------------

@@ -239,18 +239,19 @@ stays for the job. Firmware should use these settings:
 ============================= ====== ====== ====================================
 stop rules of the job         T      S      note
 ============================= ====== ====== ====================================
-CRC stop, sign count 0        80     4      saves little, the CRC stop ends
-                                            most jobs before decisions pay off
+CRC stop, sign count 0        80     4      saves about 0.1%, because the CRC
+                                            stop ends most jobs first
 CRC stop and sign count       80     4
 sign count only               80     4
 neither (iteration limit)     80     4
 ============================= ====== ====== ====================================
 
-A lower threshold must not be used in any stop mode. T = 50 with S = 4 lost
-frames that the decoder without early state decision decodes, with the CRC
-stop and without a stop, at K = 6,144 and rate 1/3 from -4.2 to -3.6 dB Es/N0.
+A lower threshold should not be used in any stop mode. At K = 6,144 and rate
+1/3, T = 50 with S = 4 lost frames that the decoder without early state
+decision decodes, from -4.2 to -3.6 dB Es/N0 with the CRC stop and without a
+stop, and at -4.26 dB with the sign count of 3, with or without the CRC stop.
 T = 80 with S = 4 lost none of the same frames in any stop mode. A threshold
-of 120 or more decides no stage. The measurements, their points and the
+of 122 or more decides no stage. The measurements, their points and the
 savings of each stop mode are in the accuracy note (``accuracy.rst``), section
 "Frames lost to early state decision".
 
