@@ -214,10 +214,10 @@ esd_off_identical     eight jobs give the digest of the model before early
 esd_strong            at a strong channel, pass by pass: no decision at local
                       index 0 or 1, decisions never change, decided states
                       one and two stages apart are joined, stage 2 of
-                      engine 0 is reached from state 0 in two steps, every decided bit
-                      and flagged word follows the precedence, metric and
-                      decided-state accesses per engine, and the job equals
-                      a decode loop written again in the test
+                      engine 0 is reached from state 0 in two steps, every
+                      decided bit and flagged word follows the precedence,
+                      metric and decided-state accesses per engine, and the
+                      job equals a decode loop written again in the test
 esd_precedence        own decided bits override flagged words of the other
                       decoder, other flagged words pass on unchanged
 esd_disagree          decoders with different parity blocks decide different
