@@ -571,6 +571,24 @@ six iterations). The decided-state column counts word reads and writes.
 * With the CRC stop, the sign count changes nothing at this point, because
   the CRC passes first in every frame that the sign count would stop.
 
+Above the 1% point the sign count alone saves more. ``make esd-study
+ESD_STUDY_NAME=sign_upper ESD_STUDY_STOP=sign ESD_STUDY_ES_N0="-4.0 -3.8"
+ESD_STUDY_FRAMES=500`` gave, on 500 frames at each point, none of which failed
+without early state decision:
+
+========== ========== ============== ============== ========= =========
+Es/N0 (dB) iterations T = 50 lost    T = 50 saving  T = 80    T = 80
+                                                    lost      saving
+========== ========== ============== ============== ========= =========
+-4.0       7.68       3              38.25%         0         21.49%
+-3.8       7.13       2              43.82%         0         26.82%
+========== ========== ============== ============== ========= =========
+
+T = 80 passes 15% there without a loss, as the thesis found at high SNR, but
+the 1% point is where the target is set, and the mean of more than seven
+iterations is far from three. The five frames lost at T = 50 are frames that
+the runs without a stop lost as well.
+
 The boundary memory is accessed in full even at decided window starts. The
 decoder note stores every boundary vector exactly as the backward recursion
 produced it and leaves the backward recursion unchanged by decisions, so a
