@@ -51,12 +51,14 @@ timing: $(SYN_BUILD)/stn_top.v
 
 # LAYOUT
 # The flow runs in its own work folder, and every output stays there. The
-# corner report reads the routed design back with its parasitics.
-PNR_FLOW = cd $(PNR_BUILD)/$(1) && \
+# corner report reads the routed design back with its parasitics, and
+# pnr_report.py turns it and the flow's own reports into one table row.
+PNR_FLOW = cd $(PNR_BUILD)/$(1) && date > pnr_time.txt && \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$(1) && \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$(1) \
 	  run RUN_SCRIPT=$(abspath syn/orfs/corners.tcl) > corners.log 2>&1 && \
-	cat reports/ihp-sg13g2/$(1)/base/corners.txt
+	date >> pnr_time.txt && \
+	{ $(PYTHON) $(abspath syn/pnr_report.py) . $(1) > pnr_row.txt; status=$$?; cat pnr_row.txt; exit $$status; }
 
 # One unit a run, chosen by UNIT
 PNR_UNITS := stn_siso stn_llrmem stn_dma stn_stop stn_csr stn_ratedm stn_sched stn_qpp stn_enc

@@ -136,6 +136,15 @@ proc macro_area {types} {
   return $area
 }
 
+proc wait_job {job} {
+  read $job
+  if {[catch {close $job} message]} {
+    puts "unit synthesis failed: $message"
+    return 1
+  }
+  return 0
+}
+
 # BLACK BOXES
 # The cells and the SRAM macros come from their Liberty files, so the
 # wrappers elaborate against the real macro ports.
@@ -180,9 +189,16 @@ if {[info exists ::env(SYN_UNIT)]} {
   write_rtlil $out/elab_$top.rtlil
 
   # UNITS
+  # SYN_JOBS caps the unit runs at once, so a loaded machine is not overrun
   set jobs {}
+  set failed 0
   set count [llength [unit_modules]]
+  set jobs_max [expr {[info exists ::env(SYN_JOBS)] ? $::env(SYN_JOBS) : $count}]
   for {set index 0} {$index < $count} {incr index} {
+    if {[llength $jobs] >= $jobs_max} {
+      incr failed [wait_job [lindex $jobs 0]]
+      set jobs [lrange $jobs 1 end]
+    }
     set ::env(SYN_UNIT) $index
     lappend jobs [open "|$::env(SYN_YOSYS) -q -l $out/synth_${top}_unit$index.log -c [info script] 2>@1" r]
   }
@@ -196,13 +212,8 @@ if {[info exists ::env(SYN_UNIT)]} {
   check_memories $top
   map_to_cells $top
 
-  set failed 0
   foreach job $jobs {
-    read $job
-    if {[catch {close $job} message]} {
-      puts "unit synthesis failed: $message"
-      incr failed
-    }
+    incr failed [wait_job $job]
   }
   if {$failed > 0} {
     error "$failed unit runs failed, see $out/synth_${top}_unit*.log"

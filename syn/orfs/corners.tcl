@@ -51,4 +51,6 @@ foreach {title pattern} $loops {
 }
 puts $report "unrouted signal nets $unrouted"
 puts $report "router DRC violations $violations"
+puts $report "max slew violations [sta::max_slew_violation_count]"
+puts $report "max capacitance violations [sta::max_capacitance_violation_count]"
 close $report
