@@ -58,6 +58,9 @@ foreach {title pattern} $loops {
       -fields {fanout cap slew} -digits 3
   }
 }
+sta::report_line ""
+sta::report_line "Max slew violations"
+report_check_types -max_slew -violators
 sta::redirect_file_end
 
 puts "worst setup slack of $top: [sta::format_time [sta::worst_slack_cmd max] 3] ns, see $report"
