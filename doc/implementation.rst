@@ -5,8 +5,8 @@ The block is built for IHP SG13G2 with the open tools only: Yosys with its
 ``read_slang`` front end for synthesis, OpenSTA for timing before layout and
 OpenROAD-flow-scripts (ORFS) with its ``ihp-sg13g2`` platform for layout. The
 scripts are in ``syn/`` and the make targets in ``syn/syn.mk``. None of them
-runs in CI. Every output goes to ``build/syn`` or ``build/pnr`` and is never
-committed.
+runs in CI. Every output goes to ``build/syn``, ``build/pnr`` or ``build/gls``
+and is never committed.
 
 The tools are found through the environment:
 
@@ -33,12 +33,15 @@ Targets
    * - ``make timing-siso``
      - synthesis of ``stn_siso`` alone, then the same timing script
      - ``build/syn/timing_stn_siso.txt``, ``area_stn_siso.txt``
-   * - ``make pnr-siso``
-     - ORFS on one ``stn_siso`` engine with its macros
-     - ``build/pnr/stn_siso``
-   * - ``make pnr``
-     - ORFS on ``stn_top``
-     - ``build/pnr/stn_top``
+   * - ``make pnr UNIT=<unit>``
+     - ORFS on one unit with its macros, then ``syn/pnr_report.py``
+     - ``build/pnr/<unit>``, ``pnr_row.txt`` in it
+   * - ``make gls``
+     - ``make gls-reset`` and ``make gls-test`` on the ``stn_top`` netlist
+     - ``build/gls/gls_reset.log``, ``gls_test.log``, ``times.txt``
+
+Outside ``syn/``, the netlist tests are in ``dv/gls/`` and the top-level test
+they run is ``gls`` of the class-based testbench.
 
 Synthesis
 ---------
@@ -53,8 +56,8 @@ target of 15.625 ns and the same ``dont_use`` cells as the platform.
 The unit tops (``stn_csr``, ``stn_dma``, ``stn_ratedm``, ``stn_enc``,
 ``stn_llrmem``, both ``stn_qpp``, the four ``stn_siso`` with their four
 ``stn_esd``, ``stn_stop`` and ``stn_sched``) stay separate modules. Each is
-flattened and mapped in its own Yosys process, all in parallel, while the
-parent maps the top level and then reads the mapped units back. A unit inside
+flattened and mapped in its own Yosys process, in parallel (at most
+``SYN_JOBS`` at once, all of them by default), while the parent maps the top level and then reads the mapped units back. A unit inside
 another (the one-lane ``stn_qpp`` of the encoder, the ``stn_esd`` of each
 engine) is a black box in the run of its parent, so every unit is mapped
 once. The netlist is hierarchical at unit level only. Flip-flops are named
@@ -74,8 +77,8 @@ of their own, so the rows add up to the total.
 Constraints
 -----------
 
-``syn/orfs/constraint.sdc`` is the one constraint file of both OpenSTA and
-ORFS. It has no timing exception.
+``syn/orfs/constraint.sdc`` is the one constraint file of OpenSTA and of
+every layout unit. It has no timing exception.
 
 .. list-table::
    :header-rows: 1
@@ -121,33 +124,61 @@ each loop. The loops are the registers ``u_fwd.metric_r`` and ``u_bwd.beta_r``
 of every engine. They cannot be pipelined, so their slack is the one that
 decides whether 64 MHz holds.
 
-The slew violations come from nets that ABC left with a weak driver and a large
-load, mostly macro inputs. The layout flow buffers and resizes them before it
-places the cells.
+The report ends with every pin over the maximum slew. They are macro inputs
+that ABC left with a weak driver and a large load (see the results). The
+layout flow buffers and resizes them before it places the cells.
 
 Layout
 ------
 
-``syn/orfs/config.mk`` serves both layout targets. ``STN_TOP`` selects the top
-(``stn_siso`` by default), and the make target runs the flow in its own work
-folder under ``build/pnr``. The settings that matter are:
+The block has about 372,000 cells, far past the 40,000 cells at which the
+specification lets the flow run unit by unit, so ``make pnr`` lays out one unit
+at a time. ``UNIT`` names the unit and ``NUM_CORES`` the threads of the flow.
 
-* ``SYNTH_HDL_FRONTEND = slang`` and ``SYNTH_ARGS = -noabc``, on the same file
-  lists as ``make synth``,
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - ``UNIT``
+     - Laid out
+   * - ``stn_siso``
+     - one engine with its ``stn_esd``, both add-compare-select loops
+   * - ``stn_llrmem``
+     - the LLR and extrinsic banks, 56 macros
+   * - ``stn_dma``
+     - the AXI4 manager, whole
+   * - ``stn_stop``
+     - CRC, sign stability and the hard-decision buffers, whole
+   * - ``stn_csr``
+     - registers, ring and completion store
+   * - ``stn_ratedm``
+     - rate recovery and the column buffers
+   * - ``stn_sched``
+     - the half-iteration sequencer and the interleaver check
+   * - ``stn_qpp``
+     - the four-lane generator of the decoder
+   * - ``stn_enc``
+     - the encoder with its own one-lane ``stn_qpp``
+
+``stn_dma`` and ``stn_stop`` are above 40,000 cells. Both are laid out whole,
+with the same settings as the other units.
+
+``syn/orfs/config.mk`` and ``syn/orfs/constraint.sdc`` are the same for every
+unit. Every unit reads the whole file list of ``stn_top``, and slang
+elaborates only the hierarchy below ``STN_TOP``, which the make target sets
+to ``UNIT``. The ports of a unit get the constraints of the block ports, 30%
+of the period on each side. The settings that matter are:
+
+* ``SYNTH_HDL_FRONTEND = slang`` and ``SYNTH_ARGS = -noabc``,
 * ``CORNERS = slow fast``, so setup is repaired and reported at 1.08 V, 125 C
   and hold at 1.32 V, -40 C (the macros at -55 C),
 * ``HOLD_SLACK_MARGIN = 0.2``,
-* every SRAM macro with a bit mask offered through ``ADDITIONAL_LEFS``,
-  ``ADDITIONAL_GDS`` and the three ``ADDITIONAL_*_LIBS``, of which only the
-  instantiated ones are placed,
+* every SRAM macro with a bit mask and the plain 64-word two-port macros
+  offered through ``ADDITIONAL_LEFS``, ``ADDITIONAL_GDS`` and the three
+  ``ADDITIONAL_*_LIBS``, of which only the instantiated ones are placed,
 * 35% core utilization, a square core and a macro halo of 20 um,
 * filler cells without decap cells, because the decap cells break rule M1.b
   of the KLayout deck.
-
-After the flow, ``syn/orfs/corners.tcl`` reads the routed design back with its
-extracted parasitics and writes ``corners.txt`` in the reports folder: the
-worst setup and hold slack at each corner, the signal nets without wires and
-the violations left by the detailed router.
 
 ``syn/orfs/pdn.tcl`` is the platform grid (Metal1 rails, TopMetal1 and
 TopMetal2 stripes and ring) with a grid for the SRAM macros added. The macros
@@ -156,24 +187,26 @@ block Metal1 to Metal4, so horizontal Metal5 stripes across each macro pick up
 the straps and connect to the TopMetal1 stripes. ``VDDARRAY!`` is tied to
 ``VDD``.
 
-The whole block has about 300,000 cells, far past the 40,000 cells at which
-the flow is run unit by unit. ``make pnr-siso`` lays out one ``stn_siso``
-engine with its macros, which holds the two add-compare-select loops. The
-layout results below are from the engine with ten macros, before its state
-metrics moved to three 64-word macros, and were not run again. ``make pnr`` on ``stn_top`` is there for a
-larger machine and was not run.
+After the flow, ``syn/orfs/corners.tcl`` reads the routed design back with its
+extracted parasitics and writes ``corners.txt`` in the reports folder: the
+worst setup and hold slack at each corner, the slack of the two
+add-compare-select loops where the unit has them, the signal nets without
+wires, the violations left by the detailed router and the maximum slew and
+capacitance violations. ``syn/pnr_report.py`` reads that file, the router's
+``5_route_drc.rpt`` and the final metrics ``6_report.json`` and prints one
+row of the table below. It fails when a report or one of its lines is
+missing or a line cannot be parsed, and it fails ``make pnr`` when a slack is
+negative, a net is unrouted or a router violation is left. The row stays in
+``pnr_row.txt`` and the start and end times in ``pnr_time.txt`` of the unit's
+work folder.
 
 Results
 -------
 
-The numbers below were measured on the RTL at the time of writing. Synthesis
-and layout ran on an 8-core machine that other jobs kept loaded, so the wall
-times are long, and the synthesis time is given with the processor time of all
-its processes. The ``stn_top`` rows come from one ``make timing`` run (which
-synthesizes first) on the final RTL, with the state metrics in the 64-word
-macros and the encoder and early state decision in. The ``stn_siso`` rows and
-the layout rows are from earlier runs, before those changes, and those targets
-were not run again.
+The synthesis and timing rows come from one ``make synth`` and one ``make
+timing`` run on the final RTL (with early state decision, the encoder and the
+state metrics in the 64-word macros). Synthesis ran with ``SYN_JOBS=3`` on an
+8-core machine that other jobs and two layouts kept loaded.
 
 .. list-table::
    :header-rows: 1
@@ -183,10 +216,10 @@ were not run again.
      - Value
      - Measured by
    * - ``stn_top`` standard cells
-     - 372,041
+     - 372,049
      - ``make synth``
    * - ``stn_top`` flip-flops
-     - 69,973
+     - 69,972
      - ``make synth``
    * - ``stn_top`` SRAM macros
      - 96
@@ -194,56 +227,18 @@ were not run again.
    * - ``stn_top`` area, cells and macros
      - 6.40 and 4.14 mm\ :sup:`2`
      - ``make synth``
-   * - ``stn_top`` worst setup slack, before layout
-     - 4.20 ns, no failing endpoint
+   * - ``make synth`` wall time, ``SYN_JOBS=3``
+     - 17 min (10 min of processor time)
+     - ``make synth``
+   * - ``stn_top`` worst setup slack at the slow corner, before layout
+     - 4.215 ns, no failing endpoint
      - ``make timing``
    * - ``stn_top`` forward and backward ACS loops
-     - 8.96 and 8.52 ns
+     - 8.962 and 8.523 ns
      - ``make timing``
-   * - ``stn_siso`` standard cells and flip-flops
-     - 18,143 and 3,190
-     - ``make timing-siso``
-   * - ``stn_siso`` area, cells and macros
-     - 0.314 and 0.428 mm\ :sup:`2`
-     - ``make timing-siso``
-   * - ``stn_siso`` worst setup slack, before layout
-     - 6.56 ns, no failing endpoint
-     - ``make timing-siso``
-   * - ``stn_siso`` forward and backward ACS loops
-     - 8.77 and 8.56 ns
-     - ``make timing-siso``
-   * - ``stn_siso`` layout, die and standard cells
-     - 1,539 um square, 25,753 cells
-     - ``make pnr-siso``
-   * - ``stn_siso`` unrouted nets and router DRC violations
-     - 0 and 0
-     - ``make pnr-siso``
-   * - ``stn_siso`` setup and hold slack, slow corner
-     - 5.53 and 0.005 ns
-     - ``make pnr-siso``
-   * - ``stn_siso`` setup and hold slack, fast corner
-     - 9.39 and 0.049 ns
-     - ``make pnr-siso``
-   * - ``stn_siso`` forward and backward ACS loops after layout, slow corner
-     - 7.04 and 6.47 ns
-     - ``make pnr-siso``
-   * - ``make pnr-siso`` wall time
-     - 1 h 50 min
-     - ``make pnr-siso``
-
-The tightest hold paths of the routed engine end at the data inputs of the
-alpha array macros, whose hold time is 0.62 ns at the slow corner, so hold is
-closest at the slow corner and not at the fast one. The flow repairs hold with
-a 0.2 ns margin before routing, and routing takes most of it back. The worst
-setup path after layout starts at the mode register ``log_map_r`` and ends in
-``u_ext.half_r``, and both loops keep more slack than that path.
-
-The KLayout DRC deck of the PDK was also run by hand on the final GDS of the
-engine, with the extra rules and the density rules off because the flow adds
-no metal fill. Its only markers are 1,280 off-grid Metal1 pin shapes, all
-inside the SRAM macros, and the 1P 256 x 16 macro shows the same rule on its
-own. The GatPoly filler table ran out of memory on this machine and the NWell
-table was stopped after 20 minutes, so those two tables are not covered.
+   * - ``stn_top`` maximum slew and capacitance violations, before layout
+     - 393 and 0
+     - ``make timing``
 
 The worst path of the block before layout runs from ``i_rst_n`` through the
 valid gating of ``stn_dma`` to ``o_axi_awvalid``, ``o_axi_wvalid`` and
@@ -252,14 +247,121 @@ of the period left by the two port delays. The worst register path ends in
 the rate-matching walk of ``stn_enc`` (``u_walk.active_r``) at 4.46 ns, and
 the next ones in the address walk of ``stn_ratedm`` (``u_walk.group_r``).
 
+All 393 slew violations are at SRAM macro inputs, which are driven by a
+single weak cell before the layout flow buffers them: 288 bit-mask pins
+(``A_BM``) of the ``stn_llrmem`` macros, and 85 address and 20 read-enable
+pins of the state-metric macros of the four engines. The layout rows below
+give the violations left after routing.
+
+Layout results
+--------------
+
+Each row below is the output of ``syn/pnr_report.py`` at the end of ``make
+pnr UNIT=<unit>``, on the final RTL. Slack is in ns, at 15.625 ns with the
+port delays of the constraint file, after routing with the extracted
+parasitics. Setup is the worst setup slack and hold the worst hold slack at
+each corner. The slew and capacitance columns count the pins over the
+library limits after routing.
+
+LAYOUT_ROWS
+
+The units were laid out on an 8-core machine with 24 GB, two at a time with
+four and two threads, while other jobs kept it loaded, so the wall times are
+long.
+
+Netlist tests
+-------------
+
+``make gls`` runs two tests on ``build/syn/stn_top.v`` from ``make synth``,
+both in Icarus Verilog with the PDK's cell models
+(``sg13g2_stdcell/verilog``, compiled with ``-gno-specify``) and SRAM models
+(``sg13g2_sram/verilog`` with ``FUNCTIONAL``). Neither runs in CI.
+
+``make gls-reset`` (``dv/gls/stn_gls_reset_tb.sv``) starts the netlist with
+every flop, latch and memory word at X and no initial value anywhere. It
+holds the reset for 16 cycles with every other input idle, then checks for
+200 cycles that none of these outputs is X or Z:
+
+* the AXI4-Lite ``AWREADY``, ``WREADY``, ``BVALID``, ``ARREADY`` and
+  ``RVALID``,
+* the AXI4 ``AWVALID``, ``WVALID``, ``BREADY``, ``ARVALID`` and ``RREADY``,
+* ``o_irq``,
+* the ``GATE`` input of every ``sg13g2_lgcp_1`` (six of them), whose paths
+  ``dv/gls/gate_enables.py`` takes from the netlist.
+
+It also checks that the ten valid and ready outputs and ``o_irq`` are 0 at
+the end of the reset. A copy of the test that never asserts the reset was
+run once by hand, and it failed on all eleven outputs and six enables, so
+the netlist does start from X.
+
+``make gls-test`` checks the netlist against the reference model. The
+class-based testbench runs test ``gls`` on the RTL (two decode jobs, K = 40
+and a HARQ pair at K = 512 on two soft buffers, the second with redundancy
+version 2, and an encode job at K = 256), with its scoreboard against the
+model as in every top-level test. With ``+GLS_STIMULUS`` and
+``+GLS_EXPECT`` the test also writes every input of the block on every
+cycle, and the model's values of every decoded byte, soft-buffer byte,
+encoded byte and completion word. ``dv/gls/stn_gls_replay_tb.sv`` feeds the
+recorded inputs to the netlist cycle by cycle, keeps the bytes of every
+AXI4 write burst in a memory image, and at the end compares each of the
+model's bytes with the image. It compares every AXI4-Lite read of a
+completion word with the model, exactly, except the cycle count (above
+zero) and the dropped-access counter (within the model's bound), as the
+scoreboard does. It also fails on X or Z on the eleven control outputs after
+the reset. The inputs are the testbench's, not a reply to the netlist, so
+any cycle where the netlist differs from the RTL breaks the handshakes and
+shows up as missing or wrong bytes.
+
+Two things differ from a test of the class-based testbench on the netlist:
+
+* The flops of this test start at 0, a state the block may power up in. The
+  PDK's primitives are copied into ``build/gls`` with an ``initial`` value on
+  each sequential primitive and two rows added to the flop's table that hold
+  its state when its data changes or its clock falls from X, because the
+  events at time 0 would otherwise set every flop back to X. The memories
+  start at X. From X, the first decode job fails at cycle 410: the D logic
+  that synthesis built for ``k0_sum_r[14]`` of ``stn_ratedm``, a register
+  without reset that is loaded with 0 before it is used, reads the
+  register's own value on two paths that cancel. Any start value gives 0
+  there, but the 4-state models give X, and the X reaches the state register
+  of ``stn_ratedm`` and the AXI4 valids.
+* A Verilator build of the netlist, with the cells written from their
+  Liberty functions by Yosys, was stopped after 43 minutes (3.9 GB) in
+  Verilator's front end, before any C++ was written. Verilating the 15,837
+  cells of ``stn_qpp`` alone gave 8.8 MB of C++, so the whole block would
+  give about 200 MB. This does not fit the time of a release check on this
+  machine, so the model's values are carried to Icarus through files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Result
+     - Value
+     - Measured by
+   * - control outputs and clock-gate enables after reset from X
+     - 11 outputs and 6 enables known for 200 cycles, PASS
+     - ``make gls-reset``
+   * - netlist against the model, test ``gls``
+     - 4,166 cycles, 3,678 bytes and 64 completion words, none wrong, PASS
+     - ``make gls-test``
+   * - Icarus build and run of the reset test
+     - 2.3 min (4.0 GB) and 1.6 min (1.5 GB)
+     - ``make gls-reset``
+   * - Icarus build and run of the netlist test
+     - 0.9 to 3.3 min (4.0 GB) and 11 min (1.5 GB)
+     - ``make gls-test``
+
+The times were taken on the loaded machine that ran the layouts. ``make gls``
+takes about 20 minutes after ``make synth`` and the build of the testbench.
+
 Area by unit
 ------------
 
 ``make synth`` prints ``build/syn/area_stn_top.txt`` when it ends. The table
-below comes from that file. A unit inside another has its own row, and the row
-of its parent leaves it out. The macro areas are those of the Liberty files.
-The figures were measured on the RTL at the time of writing and must be
-measured again after a change of the RTL.
+below comes from that file, from the same run as the results above. A unit
+inside another has its own row, and the row of its parent leaves it out. The
+macro areas are those of the Liberty files.
 
 .. list-table::
    :header-rows: 1
@@ -293,7 +395,7 @@ measured again after a change of the RTL.
      - 9,364
      - 1,373
      - 3
-     - 0.146
+     - 0.145
      - 0.222
    * - ``stn_qpp`` of the encoder, one lane
      - 4,297
@@ -332,8 +434,8 @@ measured again after a change of the RTL.
      - 1.184
      - 0.000
    * - ``stn_sched``
-     - 18,989
-     - 3,348
+     - 18,997
+     - 3,347
      - 0
      - 0.323
      - 0.000
@@ -344,10 +446,10 @@ measured again after a change of the RTL.
      - 0.000
      - 0.000
    * - Total
-     - 372,041
-     - 69,973
+     - 372,049
+     - 69,972
      - 96
-     - 6.398
+     - 6.399
      - 4.137
 
 Each engine holds its state metrics in three ``RM_IHPSG13_2P_64x32_c2``
