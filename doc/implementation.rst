@@ -263,7 +263,90 @@ parasitics. Setup is the worst setup slack and hold the worst hold slack at
 each corner. The slew and capacitance columns count the pins over the
 library limits after routing.
 
-LAYOUT_ROWS
+.. list-table::
+   :header-rows: 1
+   :widths: 14 13 13 10 10 12 10 18
+
+   * - ``UNIT``
+     - Setup slow, fast
+     - Hold slow, fast
+     - Unrouted, DRC
+     - Slew, cap
+     - Cells, macros
+     - Utilization
+     - Result
+   * - ``stn_siso``
+     -
+     -
+     -
+     -
+     -
+     -
+     - running, not finished
+   * - ``stn_qpp``
+     -
+     -
+     -
+     -
+     -
+     -
+     - running, not finished
+   * - ``stn_sched``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``stn_enc``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``stn_csr``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``stn_llrmem``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``stn_ratedm``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``stn_dma``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``stn_stop``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
 
 The units were laid out on an 8-core machine with 24 GB, two at a time with
 four and two threads, while other jobs kept it loaded, so the wall times are

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-# Writes the enable inputs of every clock-gate cell of a Yosys netlist as one Verilog vector
 import re
 import sys
 

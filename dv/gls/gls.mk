@@ -21,8 +21,7 @@ gls: gls-reset gls-test
 # TOP-LEVEL TEST IN ICARUS
 # The class-based testbench runs test gls on the RTL and records every block input and the
 # model's values of every output byte and completion word. The netlist, with the PDK's cell
-# and SRAM models and every flop and memory word at X, is fed the same inputs and checked
-# against those values.
+# and SRAM models, is fed the same inputs and checked against those values.
 $(GLS_OUT)/stimulus.txt: $(TB_SIM) | syn-pdk
 	@mkdir -p $(GLS_OUT)
 	$(TB_SIM) +TEST=gls +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 +STN_QPP_TABLE=$(TB_QPP) \
