@@ -57,7 +57,8 @@ The unit tops (``stn_csr``, ``stn_dma``, ``stn_ratedm``, ``stn_enc``,
 ``stn_llrmem``, both ``stn_qpp``, the four ``stn_siso`` with their four
 ``stn_esd``, ``stn_stop`` and ``stn_sched``) stay separate modules. Each is
 flattened and mapped in its own Yosys process, in parallel (at most
-``SYN_JOBS`` at once, all of them by default), while the parent maps the top level and then reads the mapped units back. A unit inside
+``SYN_JOBS`` at once, all of them by default), while the parent maps the top
+level and then reads the mapped units back. A unit inside
 another (the one-lane ``stn_qpp`` of the encoder, the ``stn_esd`` of each
 engine) is a black box in the run of its parent, so every unit is mapped
 once. The netlist is hierarchical at unit level only. Flip-flops are named
@@ -250,7 +251,7 @@ the next ones in the address walk of ``stn_ratedm`` (``u_walk.group_r``).
 All 393 slew violations are at SRAM macro inputs, which are driven by a
 single weak cell before the layout flow buffers them: 288 bit-mask pins
 (``A_BM``) of the ``stn_llrmem`` macros, and 85 address and 20 read-enable
-pins of the state-metric macros of the four engines. The layout rows below
+pins of the boundary-metric macros (``u_boundary_ram``) of the four engines. The layout rows below
 give the violations left after routing.
 
 Layout results
