@@ -43,5 +43,13 @@ export PDN_TCL = $(STN_ROOT)/syn/orfs/pdn.tcl
 export PLACE_DENSITY_LB_ADDON = 0.15
 export TNS_END_PERCENT = 100
 
+# The repair after global routing of stn_siso stops in the router with GRT-0183
+# (heap underflow in the 3D maze route, an OpenROAD fault), so that unit keeps
+# the repair after clock-tree synthesis only and is signed off after routing
+# like every other unit
+ifeq ($(STN_TOP),stn_siso)
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
+
 # Decap cells break rule M1.b in the KLayout deck, so filler cells only
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
