@@ -179,7 +179,11 @@ of the period on each side. The settings that matter are:
   ``ADDITIONAL_*_LIBS``, of which only the instantiated ones are placed,
 * 35% core utilization, a square core and a macro halo of 20 um,
 * filler cells without decap cells, because the decap cells break rule M1.b
-  of the KLayout deck.
+  of the KLayout deck,
+* ``SKIP_INCREMENTAL_REPAIR = 1`` for ``stn_siso`` alone. Its first run
+  stopped in the repair after global routing with GRT-0183 (heap underflow in
+  the 3D maze router of OpenROAD), so this unit keeps the repair after clock
+  tree synthesis and is signed off after routing like the others.
 
 ``syn/orfs/pdn.tcl`` is the platform grid (Metal1 rails, TopMetal1 and
 TopMetal2 stripes and ring) with a grid for the SRAM macros added. The macros
