@@ -9,35 +9,35 @@ module stn_gls_replay_tb;
   localparam int EXPECT_MAX = 1 << 16;
   localparam int QUEUE = 256;
 
-  logic              clk;
-  logic [INPUTS-1:0] inputs;
-  longint            cycle;
-  int                errors;
+  logic                clk;
+  logic   [INPUTS-1:0] inputs;
+  longint              cycle;
+  int                  errors;
 
   // INPUTS, IN THE ORDER OF THE RECORDING
-  logic              rst_n;
-  logic              axil_awvalid;
-  logic [11:0]       axil_awaddr;
-  logic [2:0]        axil_awprot;
-  logic              axil_wvalid;
-  logic [31:0]       axil_wdata;
-  logic [3:0]        axil_wstrb;
-  logic              axil_bready;
-  logic              axil_arvalid;
-  logic [11:0]       axil_araddr;
-  logic [2:0]        axil_arprot;
-  logic              axil_rready;
-  logic              axi_awready;
-  logic              axi_wready;
-  logic              axi_bvalid;
-  logic [3:0]        axi_bid;
-  logic [1:0]        axi_bresp;
-  logic              axi_arready;
-  logic              axi_rvalid;
-  logic [3:0]        axi_rid;
-  logic [63:0]       axi_rdata;
-  logic [1:0]        axi_rresp;
-  logic              axi_rlast;
+  logic                rst_n;
+  logic                axil_awvalid;
+  logic   [      11:0] axil_awaddr;
+  logic   [       2:0] axil_awprot;
+  logic                axil_wvalid;
+  logic   [      31:0] axil_wdata;
+  logic   [       3:0] axil_wstrb;
+  logic                axil_bready;
+  logic                axil_arvalid;
+  logic   [      11:0] axil_araddr;
+  logic   [       2:0] axil_arprot;
+  logic                axil_rready;
+  logic                axi_awready;
+  logic                axi_wready;
+  logic                axi_bvalid;
+  logic   [       3:0] axi_bid;
+  logic   [       1:0] axi_bresp;
+  logic                axi_arready;
+  logic                axi_rvalid;
+  logic   [       3:0] axi_rid;
+  logic   [      63:0] axi_rdata;
+  logic   [       1:0] axi_rresp;
+  logic                axi_rlast;
 
   assign {rst_n, axil_awvalid, axil_awaddr, axil_awprot, axil_wvalid, axil_wdata, axil_wstrb,
           axil_bready, axil_arvalid, axil_araddr, axil_arprot, axil_rready, axi_awready,
@@ -48,20 +48,20 @@ module stn_gls_replay_tb;
   logic        o_axil_awready;
   logic        o_axil_wready;
   logic        o_axil_bvalid;
-  logic [1:0]  o_axil_bresp;
+  logic [ 1:0] o_axil_bresp;
   logic        o_axil_arready;
   logic        o_axil_rvalid;
   logic [31:0] o_axil_rdata;
-  logic [1:0]  o_axil_rresp;
+  logic [ 1:0] o_axil_rresp;
   logic        o_axi_awvalid;
-  logic [3:0]  o_axi_awid;
+  logic [ 3:0] o_axi_awid;
   logic [31:0] o_axi_awaddr;
-  logic [7:0]  o_axi_awlen;
-  logic [2:0]  o_axi_awsize;
-  logic [1:0]  o_axi_awburst;
+  logic [ 7:0] o_axi_awlen;
+  logic [ 2:0] o_axi_awsize;
+  logic [ 1:0] o_axi_awburst;
   logic        o_axi_wvalid;
   logic [63:0] o_axi_wdata;
-  logic [7:0]  o_axi_wstrb;
+  logic [ 7:0] o_axi_wstrb;
   logic        o_axi_wlast;
   logic        o_axi_bready;
   logic        o_axi_arvalid;
@@ -142,14 +142,14 @@ module stn_gls_replay_tb;
   };
 
   // MODEL VALUES
-  int          bytes;
-  int          words;
-  logic [31:0] byte_addr  [EXPECT_MAX];
-  logic [7:0]  byte_value [EXPECT_MAX];
-  logic [11:0] word_addr  [EXPECT_MAX];
-  logic [31:0] word_low   [EXPECT_MAX];
-  logic [31:0] word_high  [EXPECT_MAX];
-  bit          word_read  [EXPECT_MAX];
+  int bytes;
+  int words;
+  logic [31:0] byte_addr[EXPECT_MAX];
+  logic [7:0] byte_value[EXPECT_MAX];
+  logic [11:0] word_addr[EXPECT_MAX];
+  logic [31:0] word_low[EXPECT_MAX];
+  logic [31:0] word_high[EXPECT_MAX];
+  bit word_read[EXPECT_MAX];
 
   task automatic load_expected(string path);
     int          file;
@@ -159,14 +159,16 @@ module stn_gls_replay_tb;
     logic [31:0] high;
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(file, "%d %h %h %h\n", kind, addr, low, high) == 4) begin
+    while ($fscanf(
+        file, "%d %h %h %h\n", kind, addr, low, high
+    ) == 4) begin
       if (kind == 0) begin
-        byte_addr[bytes] = addr;
+        byte_addr[bytes]  = addr;
         byte_value[bytes] = low[7:0];
         bytes++;
       end else begin
         word_addr[words] = addr[11:0];
-        word_low[words] = low;
+        word_low[words]  = low;
         word_high[words] = high;
         word_read[words] = 1'b0;
         words++;
@@ -176,11 +178,11 @@ module stn_gls_replay_tb;
   endtask
 
   // AXI4 WRITES INTO A BYTE IMAGE
-  logic [7:0]  memory     [MEM_BYTES];
-  logic [31:0] aw_addr    [QUEUE];
-  logic [63:0] w_data     [QUEUE];
-  logic [7:0]  w_strb     [QUEUE];
-  bit          w_last     [QUEUE];
+  logic [ 7:0] memory  [MEM_BYTES];
+  logic [31:0] aw_addr [    QUEUE];
+  logic [63:0] w_data  [    QUEUE];
+  logic [ 7:0] w_strb  [    QUEUE];
+  bit          w_last  [    QUEUE];
   int          aw_head;
   int          aw_tail;
   int          w_head;
@@ -190,8 +192,8 @@ module stn_gls_replay_tb;
   always @(posedge clk) begin
     if (rst_n === 1'b1 && o_axi_awvalid && axi_awready) begin
       if (o_axi_awsize !== 3'd3 || o_axi_awburst !== 2'd1) begin
-        $display("FAIL cycle %0d: AW size %0d burst %0d, expected 8-byte INCR", cycle, o_axi_awsize,
-                 o_axi_awburst);
+        $display("FAIL cycle %0d: AW size %0d burst %0d, expected 8-byte INCR", cycle,
+                 o_axi_awsize, o_axi_awburst);
         errors++;
       end
       aw_addr[aw_tail%QUEUE] = o_axi_awaddr;
@@ -278,7 +280,9 @@ module stn_gls_replay_tb;
     inputs[INPUTS-1] <= 1'b1;
     while (cycle < first) @(negedge clk);
 
-    while ($fscanf(stimulus, "%h\n", inputs) == 1) begin
+    while ($fscanf(
+        stimulus, "%h\n", inputs
+    ) == 1) begin
       lines++;
       @(negedge clk);
       if (^controls === 1'bx) begin
@@ -306,8 +310,9 @@ module stn_gls_replay_tb;
       end
     end
     errors += wrong;
-    $display("%0d cycles replayed, %0d bytes and %0d completion words against the model, %0d wrong bytes",
-             lines, bytes, words, wrong);
+    $display(
+        "%0d cycles replayed, %0d bytes and %0d completion words against the model, %0d wrong bytes",
+        lines, bytes, words, wrong);
     $display("GLS TEST: %s", errors == 0 && bytes > 0 && words > 0 ? "PASS" : "FAIL");
     $finish;
   end

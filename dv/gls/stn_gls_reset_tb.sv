@@ -138,8 +138,9 @@ module stn_gls_reset_tb;
       @(negedge clk);
       check("after reset");
     end
-    $display("%0d controls and %0d clock-gate enables checked for %0d cycles after %0d cycles of reset",
-             CONTROLS, GATES, CHECK_CYCLES, RESET_CYCLES);
+    $display(
+        "%0d controls and %0d clock-gate enables checked for %0d cycles after %0d cycles of reset",
+        CONTROLS, GATES, CHECK_CYCLES, RESET_CYCLES);
     $display("GLS RESET: %s", errors == 0 ? "PASS" : "FAIL");
     $finish;
   end
