@@ -434,14 +434,19 @@ Two things differ from a test of the class-based testbench on the netlist:
      - 4,166 cycles, 3,678 bytes and 64 completion words, none wrong, PASS
      - ``make gls-test``
    * - Icarus build and run of the reset test
-     - 2.3 min (4.0 GB) and 1.6 min (1.5 GB)
+     - 0.7 to 2.3 min (4.0 GB) and 0.8 to 1.6 min (1.5 GB)
      - ``make gls-reset``
    * - Icarus build and run of the netlist test
-     - 0.9 to 3.3 min (4.0 GB) and 11 min (1.5 GB)
+     - 0.7 to 3.3 min (4.0 GB) and 9.6 to 11 min (1.5 GB)
      - ``make gls-test``
+   * - ``make gls``, both tests with their builds
+     - 12 min
+     - ``make gls``
 
-The times were taken on the loaded machine that ran the layouts. ``make gls``
-takes about 20 minutes after ``make synth`` and the build of the testbench.
+The times were taken on the loaded machine that ran the layouts, and the
+ranges come from separate runs. ``make gls`` starts from the netlist of
+``make synth`` (17 min here) and the built top-level testbench (8 to 10 min
+with two jobs), and rebuilds them first when they are out of date.
 
 Area by unit
 ------------
