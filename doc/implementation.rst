@@ -287,7 +287,7 @@ library limits after routing.
      -
      -
      -
-     - running, not finished
+     - first run stopped in global routing on GRT-0183, second run not finished
    * - ``stn_qpp``
      -
      -
@@ -295,7 +295,7 @@ library limits after routing.
      -
      -
      -
-     - running, not finished
+     - in detailed routing, not finished
    * - ``stn_sched``
      -
      -
@@ -303,7 +303,7 @@ library limits after routing.
      -
      -
      -
-     - not run
+     - in detailed routing, not finished
    * - ``stn_enc``
      -
      -
@@ -352,6 +352,17 @@ library limits after routing.
      -
      -
      - not run
+
+No unit has been laid out to the end on the final RTL yet, so the table has
+no figures. The first run of ``stn_siso`` reached global routing in 1 h
+33 min with four threads. After clock tree synthesis its worst setup slack
+was 0.62 ns and its worst hold slack 0.200 ns (the repair margin), with
+parasitics estimated from placement, which is not a sign-off figure. The
+worst setup path runs from ``u_esd.stage_r`` of the early state decision to
+the output ``o_acc_decided_rd`` through more than 20 cells, and it gets only
+the 70% of the period left by the output delay. The earlier engine, before
+early state decision and the 64-word state-metric macros, routed with
+5.53 ns of setup slack.
 
 The units were laid out on an 8-core machine with 24 GB, two at a time with
 four and two threads, while other jobs kept it loaded, so the wall times are
