@@ -394,7 +394,7 @@ run once by hand, and it failed on all eleven outputs and six enables, so
 the netlist does start from X.
 
 ``make gls-test`` checks the netlist against the reference model. The
-class-based testbench runs test ``gls`` on the RTL (two decode jobs, K = 40
+class-based testbench runs test ``gls`` on the RTL (three decode jobs, K = 40
 and a HARQ pair at K = 512 on two soft buffers, the second with redundancy
 version 2, and an encode job at K = 256), with its scoreboard against the
 model as in every top-level test. With ``+GLS_STIMULUS`` and
