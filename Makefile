@@ -1,6 +1,7 @@
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 BUILD ?= build
 
@@ -11,6 +12,13 @@ TOP_F := rtl/top/stn_top.f
 WAIVERS := syn/lint_waivers.vlt
 
 TESTS :=
+
+# Verilator's C++ objects are cached in the build folder, so a mutant run recompiles only the
+# objects that its mutation changed
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
 
 include $(wildcard dv/unit/*/*.mk)
 include $(wildcard dv/model/*.mk)
@@ -24,19 +32,25 @@ include $(wildcard dv/formal/*.mk)
 include $(wildcard dv/gls/*.mk)
 
 .PHONY: all lint test elab help
-all: lint test elab
+# The CI targets, in the order of the test command in the README
+all: lint test elab coverage formal mutants
 
 help:
-	@echo "lint   Verilator -Wall and slang on every shipped file list"
-	@echo "test   unit and top-level tests ($(TESTS))"
-	@echo "elab   Yosys read_slang of the whole design with structural checks"
-	@echo "outside CI: latency accuracy energy esd-study iter-study fer-model formal-qpp synth timing timing-siso pnr-siso pnr"
+	@echo "lint      Verilator -Wall and slang on every shipped file list, Verible format of every RTL file"
+	@echo "test      unit and top-level tests ($(TESTS))"
+	@echo "elab      Yosys read_slang of the whole design with structural checks"
+	@echo "coverage  line and branch coverage of the RTL and the test plan's cover points"
+	@echo "formal    SymbiYosys proofs at small sizes"
+	@echo "mutants   every row of the mutant table against its test (dv/mutants/mutants.tsv)"
+	@echo "outside CI: latency latency-enc accuracy energy esd-study iter-study fer-model formal-qpp formal-esd synth timing timing-siso pnr-siso pnr"
 
 # LINT
 # unit:top pairs; every unit list is linted with the package and the wrappers
 LINT_UNITS := prim:stn_fifo csr:stn_csr dma:stn_dma ratedm:stn_ratedm qpp:stn_qpp qpp:stn_qpp_check enc:stn_enc \
 	llrmem:stn_llrmem esd:stn_esd siso:stn_siso stop:stn_stop sched:stn_sched
+RTL_FILES := $(shell find rtl -name '*.sv' | sort)
 
+# Verible's --verify also returns 0 on a file it cannot parse, so any message fails the check
 lint:
 	@set -e; \
 	for pair in $(LINT_UNITS); do \
@@ -52,6 +66,13 @@ lint:
 	@echo "lint top (stn_top)"
 	@$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(TOP_F) --top-module stn_top
 	@$(SLANG) -q -f $(TOP_F) --top stn_top
+	@echo "format of every RTL file"
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "lint: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@test -n "$(RTL_FILES)" || { echo "lint: no RTL file found"; exit 1; }
+	@bad=0; for file in $(RTL_FILES); do \
+	  message=$$($(VERIBLE_FORMAT) --verify $$file 2>&1 >/dev/null) && [ -z "$$message" ] \
+	    || { echo "$${message:-$$file: out of format}"; bad=$$((bad + 1)); }; \
+	done; [ $$bad -eq 0 ] || { echo "lint: $$bad RTL files out of Verible format"; exit 1; }
 	@echo "lint passed"
 
 # TEST

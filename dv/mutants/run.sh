@@ -3,79 +3,114 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 ROOT_DIR=$PWD
 
-UNITS="prim csr dma ratedm qpp llrmem siso stop sched esd enc"
-JOBS=8
-TIME_LIMIT=600
+JOBS=1
+TIME_LIMIT=1200
 BUILD_DIR=build/mutants
-while getopts "u:j:t:b:" option; do
+MODE=both
+while getopts "j:t:b:nr" option; do
   case $option in
-    u) UNITS=$OPTARG ;;
     j) JOBS=$OPTARG ;;
     t) TIME_LIMIT=$OPTARG ;;
     b) BUILD_DIR=$OPTARG ;;
+    n) MODE=run ;;
+    r) MODE=report ;;
     *) exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
-SELECTED=" $* "
 
 TABLE=dv/mutants/mutants.tsv
 WAIVERS=dv/mutants/waivers.tsv
-KNOWN=dv/mutants/known_survivors.tsv
+MAX_WAIVED=2
+MIN_ROWS=30
 VERILATOR=${VERILATOR:-verilator}
 mkdir -p "$BUILD_DIR"
 BUILD_DIR=$(cd "$BUILD_DIR" && pwd)
+CCACHE_DIR=${CCACHE_DIR:-$BUILD_DIR/ccache}
 
 # TOOLS
-for tool in "$VERILATOR" make perl timeout tar git; do
+for tool in "$VERILATOR" make perl timeout tar git ccache; do
   command -v "$tool" >/dev/null || { echo "mutants: $tool not found"; exit 1; }
 done
 if ls dv/mutants/eqy/*.eqy >/dev/null 2>&1; then
   command -v eqy >/dev/null || { echo "mutants: eqy not found"; exit 1; }
 fi
+# A moved line is followed through the history of its file
+if [[ $(git rev-parse --is-shallow-repository) != false ]]; then
+  echo "mutants: the clone is shallow, so moved lines cannot be followed"
+  exit 1
+fi
+
+collapse() { perl -pe 's/\s+/ /g; s/^ | $//g'; }
+text_at() { sed -n "$2p" "$1" | collapse; }
+lines_with() { OLD="$2" perl -ne 'chomp; s/\s+/ /g; s/^ | $//g; print "$.\n" if $_ eq $ENV{OLD}' "$1"; }
+
+# LINE OF A ROW
+# Prints the line of the copy that holds the row's old text, or nothing. Where the commit that
+# wrote the row holds the text at the row's line, that line is followed through the diff to the
+# checkout, blanks ignored. Otherwise the row's line is taken if it holds the text, and then the
+# only line of the file that does.
+locate() {
+  local copy=$1 file=$2 line=$3 old=$4 commit=$5 mapped from count found
+  if [[ $commit != 0000000* ]] && git cat-file -e "$commit:$file" 2>/dev/null &&
+    [[ $(git show "$commit:$file" | sed -n "${line}p" | collapse) == "$old" ]]; then
+    mapped=$(git diff -w -U0 "$commit" -- "$file" | perl -e '
+      my ($line, $shift) = (shift, 0);
+      while (<STDIN>) {
+        next unless /^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@/;
+        my ($from, $from_count, $to, $to_count) = ($1, $2 // 1, $3, $4 // 1);
+        if ($from_count == 0) { $shift += $to_count if $line > $from; next; }
+        last if $line < $from;
+        if ($line < $from + $from_count) { print "$to $to_count\n"; exit; }
+        $shift += $to_count - $from_count;
+      }
+      print $line + $shift, " 1\n";' "$line")
+    read -r from count <<<"$mapped"
+    found=$(lines_with "$copy" "$old" | awk -v from="$from" -v count="$count" '$1 >= from && $1 < from + count')
+  elif [[ $(text_at "$copy" "$line") == "$old" ]]; then
+    found=$line
+  else
+    found=""
+  fi
+  [[ $(wc -w <<<"$found") -eq 1 ]] || found=$(lines_with "$copy" "$old")
+  [[ $(wc -w <<<"$found") -ne 1 ]] || echo "$found"
+}
 
 # ONE MUTANT
-# Writes result and detail into <id>/result. Only the test target failing after its simulators
-# were built is a kill; a build error and the wall-clock limit are not.
+# Writes result, line and detail into <id>/result. Only the test target failing after its
+# simulators were built, with a failed check, an assertion or the cycle watchdog in its log,
+# is a kill. A build error, a crash without a verdict and the wall-clock limit are not.
 run_one() {
-  local id=$1 unit class file line old new test
+  local id=$1 row unit class file line old new test commit
   local dir=$BUILD_DIR/$id
-  local found committed rank start result detail status failed
-  IFS=$'\t' read -r id unit class file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$TABLE")
+  local at start result detail status failed
+  row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print NR }' "$TABLE")
+  IFS=$'\t' read -r id unit class file line old new test < <(sed -n "${row}p" "$TABLE")
+  commit=$(git blame --porcelain -L "$row,$row" -- "$TABLE" | awk 'NR == 1 { print $1 }')
   rm -rf "$dir"
   mkdir -p "$dir/src" "$dir/build"
   git ls-files -z --cached --others --exclude-standard | tar --null -T - -cf - | tar -xf - -C "$dir/src"
 
-  # Text is compared with its runs of blanks collapsed, so a reformatted line still matches
-  old=$(perl -pe 's/\s+/ /g' <<<"$old" | perl -pe 's/^\s+|\s+$//g')
-  found=$(OLD="$old" perl -ne 'chomp; s/^\s+|\s+$//g; s/\s+/ /g; print "$.\n" if $_ eq $ENV{OLD}' "$dir/src/$file")
-  # Text that occurs several times is followed by its rank among the occurrences in the
-  # committed file, if that file still holds it at the row's line
-  committed=$(git show "HEAD:$file" 2>/dev/null |
-    OLD="$old" perl -ne 'chomp; s/^\s+|\s+$//g; s/\s+/ /g; print "$.\n" if $_ eq $ENV{OLD}')
-  rank=$(grep -nx "$line" <<<"$committed" | cut -d: -f1)
-  if [[ $(sed -n "${line}p" "$dir/src/$file" | perl -pe 's/^\s+|\s+$//g; s/\s+/ /g') == "$old" ]]; then
-    detail=""
-  elif [[ $(wc -w <<<"$found") -eq 1 ]]; then
-    detail="moved to line $found"
-    line=$found
-  elif [[ -n $rank && $(wc -w <<<"$found") -eq $(wc -w <<<"$committed") ]]; then
-    line=$(sed -n "${rank}p" <<<"$found")
-    detail="moved to line $line, occurrence $rank"
-  else
-    printf 'line gone\t%s\n' "line $line no longer holds the old text" >"$dir/result"
+  old=$(collapse <<<"$old")
+  at=$(locate "$dir/src/$file" "$file" "$line" "$old" "$commit")
+  if [[ -z $at ]]; then
+    printf 'line gone\t-\t%s\n' "no line of $file holds the old text" >"$dir/result"
     return
   fi
-  NEW="$new" LINE="$line" perl -i -pe 's/^(\s*).*$/$1$ENV{NEW}/ if $. == $ENV{LINE}' "$dir/src/$file"
+  detail=""
+  [[ $at -eq $line ]] || detail="moved to line $at"
+  NEW="$new" LINE="$at" perl -i -pe 's/^(\s*).*$/$1$ENV{NEW}/ if $. == $ENV{LINE}' "$dir/src/$file"
 
+  # Unchanged objects of the unit's simulators come from the compiler cache of the top make
   start=$SECONDS
   status=0
-  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout --kill-after=30 "$TIME_LIMIT" \
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL OBJCACHE=ccache CCACHE_DIR="$CCACHE_DIR" \
+    CCACHE_BASEDIR="$ROOT_DIR" CCACHE_NOHASHDIR=1 timeout --kill-after=30 "$TIME_LIMIT" \
     make -C "$dir/src" "$test" BUILD="$dir/build" VERILATOR="$VERILATOR" >"$dir/test.log" 2>&1 ||
     status=$?
   detail="${detail:+$detail, }$((SECONDS - start)) s"
 
-  failed=$(grep -o 'make: \*\*\* \[[^]]*\]' "$dir/test.log" | head -1 | sed 's/.*: //; s/]$//')
+  failed=$(grep -o 'make: \*\*\* \[[^]]*\]' "$dir/test.log" | head -1 | sed 's/.*: //; s/]$//' || true)
   if [[ $status -eq 124 || $status -eq 137 ]]; then
     result=timeout
   elif [[ $status -eq 0 ]]; then
@@ -83,15 +118,18 @@ run_one() {
   elif [[ $failed == "$dir/build/"* ]]; then
     result=no-build
     detail="$detail, $failed"
-  else
+  elif grep -qi "watchdog\|timed out\|no end after\|no done within" "$dir/test.log"; then
     result=killed
-    if grep -q "Assertion failed in [^ ]*\.a_[a-z0-9_]*:" "$dir/test.log"; then
-      detail="$detail, assertion"
-    elif grep -qi "watchdog\|timed out\|no end after\|no done within" "$dir/test.log"; then
-      detail="$detail, watchdog"
-    else
-      detail="$detail, check"
-    fi
+    detail="$detail, watchdog"
+  elif grep -q "passed, [1-9][0-9]* failed\|FAIL\|%Error: dv/\|%Fatal: dv/" "$dir/test.log"; then
+    result=killed
+    detail="$detail, check"
+  elif grep -q "Assertion failed in" "$dir/test.log"; then
+    result=killed
+    detail="$detail, assertion"
+  else
+    result=error
+    detail="$detail, exit $status with no verdict in the log"
   fi
 
   # The proof reads gold/, the unmutated files, and gate/, the mutated copy
@@ -100,51 +138,72 @@ run_one() {
     git ls-files -z --cached --others --exclude-standard | tar --null -T - -cf - | tar -xf - -C "$dir/eqy/gold"
     ln -s ../src "$dir/eqy/gate"
     start=$SECONDS
-    if (cd "$dir/eqy" && eqy -j 4 -f "$ROOT_DIR/dv/mutants/eqy/$id.eqy" >eqy.log 2>&1); then
+    if (cd "$dir/eqy" && timeout "$TIME_LIMIT" eqy -j 2 -f "$ROOT_DIR/dv/mutants/eqy/$id.eqy" >eqy.log 2>&1); then
       result=equivalent
       detail="$detail, eqy proof in $((SECONDS - start)) s"
     else
       detail="$detail, no eqy proof"
     fi
   fi
-  if [[ $result == survived ]] && [[ -f $WAIVERS ]] && cut -f1 "$WAIVERS" | grep -qx "$id"; then
+  if [[ $result == survived ]] && cut -f1 "$WAIVERS" | grep -qx "$id"; then
     result=waived
   fi
-  # An open survivor listed as a known issue is reported but does not fail the run
-  if [[ $result == survived ]] && [[ -f $KNOWN ]] && cut -f1 "$KNOWN" | grep -qx "$id"; then
-    result=known
-  fi
-  printf '%s\t%s\n' "$result" "$detail" >"$dir/result"
+  printf '%s\t%s\t%s\n' "$result" "$at" "$detail" >"$dir/result"
 }
-export -f run_one
-export BUILD_DIR ROOT_DIR TABLE TIME_LIMIT VERILATOR WAIVERS KNOWN
+export -f run_one locate collapse text_at lines_with
+export BUILD_DIR CCACHE_DIR ROOT_DIR TABLE TIME_LIMIT VERILATOR WAIVERS
 
 # ROWS
-rows=$(awk -F'\t' -v units=" $UNITS " -v selected="$SELECTED" '
-  NR > 1 && index(units, " " $2 " ") && (selected ~ /^ *$/ || index(selected, " " $1 " "))' "$TABLE")
-if [[ -z $rows ]]; then
-  echo "mutants: no row selected"
-  exit 1
-fi
+all_rows=$(awk -F'\t' 'NR > 1 { print $1 }' "$TABLE")
+rows=$(tr ' ' '\n' <<<"${*:-$all_rows}")
+for id in $rows; do
+  grep -qx "$id" <<<"$all_rows" || { echo "mutants: no row $id in $TABLE"; exit 1; }
+done
 
-# Units with the longest test targets start first
-awk -F'\t' '{ print index("ratedm sched prim dma siso enc csr stop esd qpp llrmem", $2) "\t" $1 }' <<<"$rows" |
-  sort -n -s -k1,1 | cut -f2 | xargs -P "$JOBS" -I {} bash -c 'run_one "$1"' _ {}
+if [[ $MODE != report ]]; then
+  xargs -n 1 -P "$JOBS" bash -c 'set -euo pipefail; run_one "$1"' _ <<<"$rows"
+fi
+if [[ $MODE == run ]]; then
+  for id in $rows; do
+    printf '%s %s\n' "$id" "$(cut -f1,3 "$BUILD_DIR/$id/result" | tr '\t' ' ')"
+  done
+  exit 0
+fi
 
 # RESULTS
 passed=0
 failed=0
-known=0
-printf '%-4s %-7s %-9s %-36s %-11s %s\n' id unit class line result detail
+waived=0
+printf '%-4s %-7s %-9s %-36s %-10s %s\n' id unit class line result detail
 while IFS=$'\t' read -r id unit class file line old new test; do
-  IFS=$'\t' read -r result detail <"$BUILD_DIR/$id/result"
-  printf '%-4s %-7s %-9s %-36s %-11s %s\n' "$id" "$unit" "$class" "${file#rtl/}:$line" "$result" "$detail"
+  grep -qx "$id" <<<"$rows" || continue
+  result="not run"
+  at=$line
+  detail="no result in $BUILD_DIR/$id"
+  [[ ! -f $BUILD_DIR/$id/result ]] || IFS=$'\t' read -r result at detail <"$BUILD_DIR/$id/result"
+  printf '%-4s %-7s %-9s %-36s %-10s %s\n' "$id" "$unit" "$class" "${file#rtl/}:$at" "$result" "$detail"
   case $result in
-    killed | equivalent | waived) passed=$((passed + 1)) ;;
-    known) known=$((known + 1)) ;;
+    killed | equivalent) passed=$((passed + 1)) ;;
+    waived)
+      passed=$((passed + 1))
+      waived=$((waived + 1))
+      ;;
     *) failed=$((failed + 1)) ;;
   esac
-done <<<"$rows"
-[[ $known -eq 0 ]] || echo "open survivors listed in $KNOWN: $known"
-echo "$passed passed, $failed failed, $known skipped"
+done < <(tail -n +2 "$TABLE")
+
+# TABLE RULES
+count=$(wc -w <<<"$all_rows")
+if [[ $count -lt $MIN_ROWS ]]; then
+  echo "mutants: the table holds $count rows, fewer than $MIN_ROWS; draw more with dv/mutants/draw.sh"
+  failed=$((failed + 1))
+fi
+if [[ $waived -gt $MAX_WAIVED ]]; then
+  echo "mutants: $waived rows waived, more than $MAX_WAIVED"
+  failed=$((failed + 1))
+fi
+for id in $(tail -n +2 "$WAIVERS" | cut -f1) $(ls dv/mutants/eqy | sed -n 's/\.eqy$//p'); do
+  grep -qx "$id" <<<"$all_rows" || { echo "mutants: waiver or proof for $id, which is no row" && failed=$((failed + 1)); }
+done
+echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]
