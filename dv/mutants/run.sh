@@ -145,7 +145,7 @@ run_one() {
       detail="$detail, no eqy proof"
     fi
   fi
-  if [[ $result == survived ]] && cut -f1 "$WAIVERS" | grep -qx "$id"; then
+  if [[ $result == survived ]] && cut -f1 "$WAIVERS" | grep -qxF -- "$id"; then
     result=waived
   fi
   printf '%s\t%s\t%s\n' "$result" "$at" "$detail" >"$dir/result"
@@ -157,7 +157,7 @@ export BUILD_DIR CCACHE_DIR ROOT_DIR TABLE TIME_LIMIT VERILATOR WAIVERS
 all_rows=$(awk -F'\t' 'NR > 1 { print $1 }' "$TABLE")
 rows=$(tr ' ' '\n' <<<"${*:-$all_rows}")
 for id in $rows; do
-  grep -qx "$id" <<<"$all_rows" || { echo "mutants: no row $id in $TABLE"; exit 1; }
+  grep -qxF -- "$id" <<<"$all_rows" || { echo "mutants: no row $id in $TABLE"; exit 1; }
 done
 
 if [[ $MODE != report ]]; then
@@ -176,7 +176,7 @@ failed=0
 waived=0
 printf '%-4s %-7s %-9s %-36s %-10s %s\n' id unit class line result detail
 while IFS=$'\t' read -r id unit class file line old new test; do
-  grep -qx "$id" <<<"$rows" || continue
+  grep -qxF -- "$id" <<<"$rows" || continue
   result="not run"
   at=$line
   detail="no result in $BUILD_DIR/$id"
@@ -203,7 +203,7 @@ if [[ $waived -gt $MAX_WAIVED ]]; then
   failed=$((failed + 1))
 fi
 for id in $(tail -n +2 "$WAIVERS" | cut -f1) $(ls dv/mutants/eqy | sed -n 's/\.eqy$//p'); do
-  grep -qx "$id" <<<"$all_rows" || { echo "mutants: waiver or proof for $id, which is no row" && failed=$((failed + 1)); }
+  grep -qxF -- "$id" <<<"$all_rows" || { echo "mutants: waiver or proof for $id, which is no row" && failed=$((failed + 1)); }
 done
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]
