@@ -72,7 +72,7 @@ lint:
 	@bad=0; for file in $(RTL_FILES); do \
 	  message=$$($(VERIBLE_FORMAT) --verify $$file 2>&1 >/dev/null) && [ -z "$$message" ] \
 	    || { echo "$${message:-$$file: out of format}"; bad=$$((bad + 1)); }; \
-	done; [ $$bad -eq 0 ] || { echo "lint: $$bad RTL files out of Verible format"; exit 1; }
+	done; [ $$bad -eq 0 ] || { echo "lint: $$bad RTL files fail the Verible format check"; exit 1; }
 	@echo "lint passed"
 
 # TEST

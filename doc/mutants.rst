@@ -63,12 +63,14 @@ operator     becomes      note
 line, old text, new text and the test target that must catch it, which is the
 unit's own target. The table was drawn once, on the RTL of commit ``18a8281``,
 and written before any mutant ran. A row leaves it only when its mutant does
-not build or its line is gone, with that reason. A later draw with another
-seed appends rows and never draws a line that is already in the table.
+not build or its line is gone, with that reason in section "Rows that left
+the table". A later draw with another seed appends rows and never draws a line
+that is already in the table. The line number of a row is the one in the
+commit that wrote the row, and the runner follows the line from there.
 
 The units that landed after the first draw got one draw each, with its own
-seed and two rows per class, and were added to ``MUTANT_UNITS`` in the same
-change:
+seed and two rows per class, in the change where their own tests first
+passed:
 
 =========== ============================================================ ==========
 unit        command                                                      rows
@@ -80,50 +82,66 @@ unit        command                                                      rows
 Running
 -------
 
-``make test-mutants`` runs the unit test targets unmutated first, then
-``dv/mutants/run.sh`` for every row whose unit is in ``MUTANT_UNITS`` of
-``dv/mutants/mutants.mk``. A unit joins that list in the landing where its own
-tests first pass. For each row the script:
+``make mutants`` is a CI target of its own, apart from ``make test``. It makes
+one target per row, ``mutant-<id>``, so the rows share the job slots of ``make
+-jN`` with the other targets, and the rows of the longest tests are started
+first. A row starts once its own test target has passed unmutated, because a
+failing run of a mutant would prove nothing otherwise. For each row
+``dv/mutants/run.sh``:
 
 1. copies the files of the checkout that git tracks or would track (``git
    ls-files --cached --others --exclude-standard``) to
    ``build/mutants/<id>/src``,
-2. checks that the line still holds the old text. If the text has moved and
-   occurs once in the file, it follows it and says so. If it occurs several
-   times, it follows the occurrence of the same rank as the row's line in the
-   committed file, provided that file holds the text at that line and as often
-   as the copy does. Otherwise the row is reported as ``line gone``,
-3. replaces the line, keeping its indentation,
+2. finds the line that holds the old text, comparing text with its runs of
+   blanks collapsed, so a line that was only reformatted still matches. Where
+   the commit that wrote the row holds the old text at the row's line, that
+   line is followed through ``git diff -w`` from that commit to the checkout.
+   Otherwise the row's line is taken if it holds the text, and failing that
+   the only line of the file that does. If none is found, the row is reported
+   as ``line gone``,
+3. replaces the line with the new text, keeping its indentation,
 4. runs the row's test target in the copy with ``BUILD`` set to
-   ``build/mutants/<id>/build`` and a wall-clock limit of 600 s,
-5. for a survivor with a proof file, runs ``eqy`` on it, and reports a survivor listed in ``dv/mutants/waivers.tsv`` as waived and one
-   listed in ``dv/mutants/known_survivors.tsv`` as known.
+   ``build/mutants/<id>/build`` and a wall-clock limit of 1,200 s
+   (``MUTANT_LIMIT``),
+5. for a survivor with a proof file, runs ``eqy`` on it, and reports a survivor
+   listed in ``dv/mutants/waivers.tsv`` as waived.
 
-As many rows run at once as the ``-j N`` given to make, or eight without one,
-the units with the longest tests first. The script
-prints one line per row and ``N passed, M failed, K skipped``, where the
-skipped rows are the known ones.
+The unit testbenches are built again for every row. Verilator's C++ objects
+go through ``ccache``, whose cache the unmutated test targets fill in
+``build/ccache``, so a row recompiles only the objects that its mutation
+changed. The cache reuses an object only for the same preprocessed source and
+compiler options, so it does not change what is simulated.
+
+When every row has run, ``run.sh -r`` prints one line per row and ``N passed,
+M failed``. The target fails on any failed row, on a table of fewer than 30
+rows, on more than two waived rows, on a waiver or proof file that names no
+row, and when ``verilator``, ``make``, ``perl``, ``timeout``, ``tar``,
+``git``, ``ccache`` or, with proof files present, ``eqy`` is missing. It also
+fails in a shallow clone, because moved lines are followed through the
+history.
 
 ============== ============================================================ ======
 result         meaning                                                      counts
 ============== ============================================================ ======
-``killed``     the simulators built and the test then failed: a check, an   passed
-               assertion or the testbench's cycle watchdog
+``killed``     the simulators built and the test then failed with a failed  passed
+               check, an assertion or the testbench's cycle watchdog in
+               its log
 ``equivalent`` the test passed and ``eqy`` proved the mutant equivalent     passed
 ``waived``     the test passed and the row has a written waiver             passed
-``known``      the test passed and the row is an open known issue           skipped
 ``survived``   the test passed                                              failed
 ``no-build``   a simulator of the test did not build, which is not a kill.  failed
                The row must leave the table
-``line gone``  the old text is no longer in the file. The row must leave    failed
+``line gone``  no line of the file holds the old text. The row must leave   failed
                the table
 ``timeout``    the wall-clock limit ended the test, which is not a kill     failed
+``error``      the test failed without a verdict in its log (a crash or a   failed
+               missing tool), which is not a kill
+``not run``    the row has no result in the build folder                    failed
 ============== ============================================================ ======
 
-The target fails on any failed row and when ``verilator``, ``make``, ``perl``,
-``timeout``, ``git`` or, with proof files present, ``eqy`` is missing.
-``run.sh -j N`` sets the number of rows at once, ``-u`` the units, ``-t`` the
-limit, ``-b`` the build folder, and ids after the options select rows.
+``run.sh`` also runs rows by hand: ``run.sh -j N M05 M06`` runs the named rows
+(every row without ids), N at a time, and reports them. ``-t`` sets the
+limit and ``-b`` the build folder.
 
 Equivalence proofs
 ------------------
