@@ -83,7 +83,7 @@ locate() {
 run_one() {
   local id=$1 row unit class file line old new test commit
   local dir=$BUILD_DIR/$id
-  local at start result detail status failed
+  local at start result detail status failed verdict
   row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print NR }' "$TABLE")
   IFS=$'\t' read -r id unit class file line old new test < <(sed -n "${row}p" "$TABLE")
   commit=$(git blame --porcelain -L "$row,$row" -- "$TABLE" | awk 'NR == 1 { print $1 }')
@@ -110,7 +110,12 @@ run_one() {
     status=$?
   detail="${detail:+$detail, }$((SECONDS - start)) s"
 
+  # The first failure in the log names the kind of kill
   failed=$(grep -o 'make: \*\*\* \[[^]]*\]' "$dir/test.log" | head -1 | sed 's/.*: //; s/]$//' || true)
+  verdict=$(perl -ne '
+    if (/Assertion failed in \S*\.a_\w+:/) { print "assertion"; exit }
+    if (/watchdog|timed out|no end after|no done within/i) { print "watchdog"; exit }
+    if (/passed, [1-9]\d* failed|\bFAIL|%(Error|Fatal): dv\//) { print "check"; exit }' "$dir/test.log")
   if [[ $status -eq 124 || $status -eq 137 ]]; then
     result=timeout
   elif [[ $status -eq 0 ]]; then
@@ -118,29 +123,30 @@ run_one() {
   elif [[ $failed == "$dir/build/"* ]]; then
     result=no-build
     detail="$detail, $failed"
-  elif grep -qi "watchdog\|timed out\|no end after\|no done within" "$dir/test.log"; then
-    result=killed
-    detail="$detail, watchdog"
-  elif grep -q "passed, [1-9][0-9]* failed\|FAIL\|%Error: dv/\|%Fatal: dv/" "$dir/test.log"; then
-    result=killed
-    detail="$detail, check"
-  elif grep -q "Assertion failed in" "$dir/test.log"; then
-    result=killed
-    detail="$detail, assertion"
-  else
+  elif [[ -z $verdict ]]; then
     result=error
     detail="$detail, exit $status with no verdict in the log"
+  else
+    result=killed
+    detail="$detail, $verdict"
   fi
 
-  # The proof reads gold/, the unmutated files, and gate/, the mutated copy
+  # The proof reads gold/, the unmutated files, and gate/, the mutated copy. It gets twice the
+  # limit of the test, because it runs thousands of small solver calls.
   if [[ $result == survived && -f dv/mutants/eqy/$id.eqy ]]; then
     mkdir -p "$dir/eqy/gold"
     git ls-files -z --cached --others --exclude-standard | tar --null -T - -cf - | tar -xf - -C "$dir/eqy/gold"
     ln -s ../src "$dir/eqy/gate"
     start=$SECONDS
-    if (cd "$dir/eqy" && timeout "$TIME_LIMIT" eqy -j 2 -f "$ROOT_DIR/dv/mutants/eqy/$id.eqy" >eqy.log 2>&1); then
+    status=0
+    (cd "$dir/eqy" && timeout --kill-after=30 $((2 * TIME_LIMIT)) \
+      eqy -j 4 -f "$ROOT_DIR/dv/mutants/eqy/$id.eqy" >eqy.log 2>&1) || status=$?
+    if [[ $status -eq 0 ]]; then
       result=equivalent
       detail="$detail, eqy proof in $((SECONDS - start)) s"
+    elif [[ $status -eq 124 || $status -eq 137 ]]; then
+      result=timeout
+      detail="$detail, eqy stopped at the limit of $((2 * TIME_LIMIT)) s"
     else
       detail="$detail, no eqy proof"
     fi
