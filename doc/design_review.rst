@@ -4,18 +4,23 @@ Design review
 The architecture was reviewed before any RTL by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second reading of the plan added DR10 to DR12.
-Each finding below changed the plan. The last column names the test, assertion
-or run that covers it.
+Each finding below changed the plan. The column "covered by" names the test,
+assertion or run that covers it, and the last column gives the outcome of one
+run of each on the RTL of this revision. Top-level tests ran as
+``build/tb/obj/Vstn_tb_top +TEST=<name> +SEED=1`` with the job count of the
+regression list, and unit tests through their make targets. Assertions that
+are on in every test were checked by those same runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 34 8 30 22
+   :widths: 5 26 7 24 20 18
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - result
    * - DR1
      - A job ends by CRC on the hard-decision buffer that the next job's first
        half-iteration is given (K = 6,144 followed by K = 40). The next job
@@ -26,6 +31,8 @@ or run that covers it.
        with no free buffer waits.
      - ``crc_both_buffers`` (top level), ``test-stop`` ownership cases, the
        owned-buffer write assertion in ``stn_stop``
+     - passed: ``crc_both_buffers`` (6 jobs), ``make test-stop`` (3 seeds, and
+       the write into an owned buffer tripped ``a_write_owner``)
    * - DR2
      - A job with early state decision from iteration 1 reads decided-state
        words, decided flags and hard bits left by the previous job or X after
@@ -40,6 +47,9 @@ or run that covers it.
        ``retransmit``, ``esd_back_to_back`` and ``esd_after_reset`` (top
        level), ``test-esd`` jobs after reset, ``esd_first`` of
        ``test-model``
+     - passed: ``retransmit`` (8 jobs), ``esd_back_to_back``,
+       ``esd_after_reset``, ``make test-siso``, ``make test-esd``,
+       ``make test-model``
    * - DR3
      - A candidate decision at stage k is not reachable from the state decided
        at k - 1 in the same pass at high SNR.
@@ -50,6 +60,8 @@ or run that covers it.
      - ``esd_high_snr`` (top level), the reachability assertions of
        ``stn_esd`` and of the bound property checker, on in every test,
        ``make formal-esd``
+     - passed: ``esd_high_snr``, ``make test-esd``, ``make test-siso``.
+       ``make formal-esd`` was not run for this table
    * - DR4
      - Received decided bits used to prune branches contradict states the
        receiver decided earlier, also across a segment boundary at K = 40.
@@ -58,6 +70,8 @@ or run that covers it.
        their flag, but never prune or mask.
      - ``esd_k40`` and ``esd_conflict`` (top level), ``esd_disagree`` of
        ``test-model``, ``make formal-esd`` across a segment boundary
+     - passed: ``esd_k40`` (12 jobs), ``esd_conflict``, ``make test-model``.
+       ``make formal-esd`` was not run for this table
    * - DR5
      - Two jobs combine into one soft buffer. A write error in the first
        leaves the buffer partly updated and the second combines with it.
@@ -67,6 +81,8 @@ or run that covers it.
      - ``axi_err_sbwr``, ``axi_err_llr``, ``halt_several``,
        ``harq_err_sbwr`` and ``harq_err_sbrd`` (top level), ``test-ratedm``
        error cases
+     - passed: ``axi_err_sbwr``, ``axi_err_llr``, ``halt_several``,
+       ``harq_err_sbwr``, ``harq_err_sbrd``, ``make test-ratedm``
    * - DR6
      - K = 40 with f1 = 3, f2 = 2 is not a permutation yet gives four distinct
        banks every cycle, so the collision check never fires.
@@ -75,6 +91,8 @@ or run that covers it.
        prime factors of K.
      - ``test-qpp`` (every K, invalid pairs), ``param_errors`` (top level),
        ``formal-qpp``
+     - passed: ``make test-qpp`` (345 valid and 1,327 invalid pairs),
+       ``param_errors``. ``make formal-qpp`` was not run for this table
    * - DR7
      - The state-metric memory would map to a single-port macro, but it is
        written and read in the same cycle. The decided-state memory sees a
@@ -85,6 +103,8 @@ or run that covers it.
      - The no-double-access assertion of every RAM wrapper, on in all tests,
        ``test-prim`` negative cases, and the single-access assertion of the
        decided-state memory in ``stn_esd``
+     - passed: ``make test-prim`` with its seven negative runs, and every run
+       of this table with the assertions on
    * - DR8
      - The second decoder reads systematic at pi(j) and parity-2 at j, so
        parity-1 cannot sleep and the plan undercounted LLR reads.
@@ -93,6 +113,8 @@ or run that covers it.
        parity-2 sleeps in the first.
      - ``test-llrmem`` chip-select check, and the ``LLR_RD`` counter checked
        against the model on every top-level job
+     - passed: ``make test-llrmem``, and the counters of every job of the
+       top-level runs of this table
    * - DR9
      - With CRC stopping and at most three mean iterations, the thesis's
        decision settings save nothing at the 1% frame-error-rate point.
@@ -103,6 +125,11 @@ or run that covers it.
        frames, so the 15% target is listed as missed.
      - ``make esd-study``, ``make energy`` (accuracy note, sections "Early
        state decision" and "Energy run")
+     - run, target missed: ``make energy`` checked all 96 jobs of both runs
+       against the model and then failed its own 15% check with a saving of
+       2.9%, a listed known issue. ``make esd-study`` did not finish in the
+       time given to this table, and its figures are those of the accuracy
+       note
    * - DR10
      - A job that fails before its first soft-buffer write (LLR read error,
        parameter error) lets the next job combine with a soft buffer that
@@ -113,6 +140,7 @@ or run that covers it.
        found at dispatch.
      - ``axi_err_llr`` with the error on the first beat, ``param_errors``
        with SB_WRITE, ``halt_several``
+     - passed: ``axi_err_llr``, ``param_errors``, ``halt_several``
    * - DR11
      - A decided flag persists in the extrinsic word but the meaning of the
        word's value after the other decoder rewrites it is not defined.
@@ -122,6 +150,7 @@ or run that covers it.
        unchanged unless it decides the bit itself.
      - ``esd_conflict`` (top level), ``esd_precedence`` and ``esd_disagree``
        of ``test-model``, the flagged-word cases of ``test-siso``
+     - passed: ``esd_conflict``, ``make test-model``, ``make test-siso``
    * - DR12
      - With 10-bit modular metrics, alpha plus beta on a strong channel with
        saturated a-priori values exceeds the modular range, so the extrinsic
@@ -131,3 +160,4 @@ or run that covers it.
        12-bit extrinsic sums, and the systematic-plus-a-priori term is
        limited to 88 so every metric spread stays below 512.
      - ``test-siso`` saturated-input cases, ``strong_channel`` (top level)
+     - passed: ``make test-siso``, ``strong_channel`` (4 jobs)

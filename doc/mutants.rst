@@ -83,9 +83,9 @@ Running
 -------
 
 ``make mutants`` is a CI target of its own, apart from ``make test``. It makes
-one target per row, ``mutant-<id>``, so the rows share the job slots of ``make
--jN`` with the other targets, and the rows of the longest tests are started
-first. A row starts once its own test target has passed unmutated, because a
+one target per row, ``mutant-<id>``, so the rows share the job slots of
+``make -jN`` with the other targets, and the rows of the longest tests are
+started first. A row starts once its own test target has passed unmutated, because a
 failing run of a mutant would prove nothing otherwise. For each row
 ``dv/mutants/run.sh``:
 
@@ -103,8 +103,9 @@ failing run of a mutant would prove nothing otherwise. For each row
 4. runs the row's test target in the copy with ``BUILD`` set to
    ``build/mutants/<id>/build`` and a wall-clock limit of 1,200 s
    (``MUTANT_LIMIT``),
-5. for a survivor with a proof file, runs ``eqy`` on it, and reports a survivor
-   listed in ``dv/mutants/waivers.tsv`` as waived.
+5. for a survivor with a proof file, runs ``eqy -j 4`` on it with twice that
+   limit, and reports a survivor listed in ``dv/mutants/waivers.tsv`` as
+   waived.
 
 The unit testbenches are built again for every row. Verilator's C++ objects
 go through ``ccache``, whose cache the unmutated test targets fill in
@@ -125,7 +126,7 @@ result         meaning                                                      coun
 ============== ============================================================ ======
 ``killed``     the simulators built and the test then failed with a failed  passed
                check, an assertion or the testbench's cycle watchdog in
-               its log
+               its log. The first of them in the log names the kind
 ``equivalent`` the test passed and ``eqy`` proved the mutant equivalent     passed
 ``waived``     the test passed and the row has a written waiver             passed
 ``survived``   the test passed                                              failed
@@ -133,7 +134,8 @@ result         meaning                                                      coun
                The row must leave the table
 ``line gone``  no line of the file holds the old text. The row must leave   failed
                the table
-``timeout``    the wall-clock limit ended the test, which is not a kill     failed
+``timeout``    the wall-clock limit ended the test or the proof, which is   failed
+               not a kill
 ``error``      the test failed without a verdict in its log (a crash or a   failed
                missing tool), which is not a kill
 ``not run``    the row has no result in the build folder                    failed
@@ -159,6 +161,10 @@ each with its reason in ``dv/mutants/waivers.tsv``.
 
 Results
 -------
+
+The result column gives the outcome of the run described in section "What was
+run". Where the line has moved since the row was written, the table gives the
+row's line and the line where the runner found it.
 
 .. list-table::
    :header-rows: 1
@@ -187,7 +193,7 @@ Results
      - ``default: wr_accept = 1'b0;``
      - ``default: wr_accept = 1'b1;``
      - ``test-csr``
-     - killed
+     - killed (check)
    * - M03
      - csr
      - datapath
@@ -195,7 +201,7 @@ Results
      - ``.i_wmask({LANE_W{1'b1}}),``
      - ``.i_wmask({LANE_W{1'b0}}),``
      - ``test-csr``
-     - killed
+     - killed (assertion)
    * - M04
      - dma
      - datapath
@@ -203,7 +209,7 @@ Results
      - ``staged_nxt = staged_r - 1'b1;``
      - ``staged_nxt = staged_r - 1'b0;``
      - ``test-dma``
-     - killed
+     - killed (assertion)
    * - M05
      - dma
      - control
@@ -211,7 +217,7 @@ Results
      - ``push_strb = push_strb & strb_first_r;``
      - ``push_strb = push_strb | strb_first_r;``
      - ``test-dma``
-     - killed
+     - killed (check)
    * - M06
      - dma
      - control
@@ -219,39 +225,39 @@ Results
      - ``queued_nxt = queued_r + QUEUED_W'(i_req_grant) - QUEUED_W'(i_burst_sent);``
      - ``queued_nxt = queued_r - QUEUED_W'(i_req_grant) - QUEUED_W'(i_burst_sent);``
      - ``test-dma``
-     - killed
+     - killed (assertion)
    * - M07
      - llrmem
      - datapath
-     - ``llrmem/stn_llrmem.sv:79``
+     - ``llrmem/stn_llrmem.sv:79, now 91``
      - ``assign word1_wmask = i_ld1_field[b] == LLR_FIELD_SYS ? SYS_MASK : PAR1_MASK;``
      - ``assign word1_wmask = i_ld1_field[b] != LLR_FIELD_SYS ? SYS_MASK : PAR1_MASK;``
      - ``test-llrmem``
-     - killed
+     - killed (check)
    * - M08
      - llrmem
      - control
-     - ``llrmem/stn_llrmem.sv:162``
+     - ``llrmem/stn_llrmem.sv:162, now 184``
      - ``!(hold_go && hold_row_r[0] == write_half);``
      - ``!(hold_go || hold_row_r[0] == write_half);``
      - ``test-llrmem``
-     - killed
+     - killed (check)
    * - M09
      - prim
      - control
      - ``prim/stn_fifo.sv:65``
-     - ``count_r       <= '0;``
-     - ``count_r       <= '1;``
+     - ``count_r <= '0;``
+     - ``count_r <= '1;``
      - ``test-prim``
-     - killed
+     - killed (assertion)
    * - M10
      - prim
      - datapath
      - ``prim/stn_ram_1p.sv:54``
-     - ``assign read  = i_rd && (row == ROW_WIDTH'(r));``
-     - ``assign read  = i_rd || (row == ROW_WIDTH'(r));``
+     - ``assign read = i_rd && (row == ROW_WIDTH'(r));``
+     - ``assign read = i_rd || (row == ROW_WIDTH'(r));``
      - ``test-prim``
-     - killed
+     - killed (check)
    * - M11
      - qpp
      - datapath
@@ -259,7 +265,7 @@ Results
      - ``collide = 1'b0;``
      - ``collide = 1'b1;``
      - ``test-qpp``
-     - killed
+     - killed (check)
    * - M12
      - qpp
      - control
@@ -267,7 +273,7 @@ Results
      - ``fwd_stage_r <= '0;``
      - ``fwd_stage_r <= '1;``
      - ``test-qpp``
-     - killed
+     - killed (check)
    * - M13
      - qpp
      - datapath
@@ -275,7 +281,7 @@ Results
      - ``position_r <= position_e'(position_r + 2'd1);``
      - ``position_r <= position_e'(position_r - 2'd1);``
      - ``test-qpp``
-     - killed
+     - killed (assertion)
    * - M14
      - qpp
      - control
@@ -283,13 +289,13 @@ Results
      - ``position_bits_r <= bank_base_r[t] + offset;``
      - ``position_bits_r <= bank_base_r[t] - offset;``
      - ``test-qpp``
-     - killed
+     - killed (assertion)
    * - M15
      - ratedm
      - control
-     - ``ratedm/stn_ratedm.sv:301``
-     - ``llr_live_r       <= 1'b0;``
-     - ``llr_live_r       <= 1'b1;``
+     - ``ratedm/stn_ratedm.sv:338``
+     - ``llr_live_r <= 1'b0;``
+     - ``llr_live_r <= 1'b1;``
      - ``test-ratedm``
      - waived
    * - M16
@@ -299,7 +305,7 @@ Results
      - ``rd[{slot_r[2], BANK_W'(s)}] = draining && (slot_r < desc.length_a[bank]);``
      - ``rd[{slot_r[2], BANK_W'(s)}] = draining && (slot_r <= desc.length_a[bank]);``
      - ``test-ratedm``
-     - killed
+     - killed (check)
    * - M17
      - ratedm
      - datapath
@@ -307,47 +313,47 @@ Results
      - ``return llr_t'(-CH_MAX);``
      - ``return llr_t'(+CH_MAX);``
      - ``test-ratedm``
-     - killed
+     - killed (check)
    * - M18
      - ratedm
      - datapath
-     - ``ratedm/stn_ratedm_walk.sv:218``
+     - ``ratedm/stn_ratedm_walk.sv:218, now 229``
      - ``end else if (region_a == REGION_TAIL) begin``
      - ``end else if (region_a != REGION_TAIL) begin``
      - ``test-ratedm``
-     - killed
+     - killed (check)
    * - M19
      - sched
      - control
-     - ``sched/stn_sched_decode.sv:302``
+     - ``sched/stn_sched_decode.sv:302, now 309``
      - ``if (abort || barrier) begin``
      - ``if (abort && barrier) begin``
      - ``test-sched``
-     - killed
+     - killed (check)
    * - M20
      - sched
      - datapath
-     - ``sched/stn_sched_decode.sv:303``
+     - ``sched/stn_sched_decode.sv:303, now 310``
      - ``live_r <= 1'b0;``
      - ``live_r <= 1'b1;``
      - ``test-sched``
-     - killed
+     - killed (check)
    * - M21
      - sched
      - datapath
-     - ``sched/stn_sched_dispatch.sv:92``
+     - ``sched/stn_sched_dispatch.sv:92, now 122``
      - ``if (desc_r.crc_len > CRC_LEN_W'(CRC_MAX)) begin``
      - ``if (desc_r.crc_len >= CRC_LEN_W'(CRC_MAX)) begin``
      - ``test-sched``
-     - killed
+     - killed (check)
    * - M22
      - sched
      - control
      - ``sched/stn_sched_load.sv:120``
-     - ``clk_en_r         <= 1'b0;``
-     - ``clk_en_r         <= 1'b1;``
+     - ``clk_en_r <= 1'b0;``
+     - ``clk_en_r <= 1'b1;``
      - ``test-sched``
-     - killed
+     - killed (check)
    * - M24
      - siso
      - control
@@ -355,7 +361,7 @@ Results
      - ``if (!i_rst_n || i_flush) begin``
      - ``if (i_rst_n || i_flush) begin``
      - ``test-siso``
-     - killed
+     - killed (check)
    * - M25
      - siso
      - datapath
@@ -363,7 +369,7 @@ Results
      - ``assign branch.diff[0] = sys_metric + parity_metric;``
      - ``assign branch.diff[0] = sys_metric - parity_metric;``
      - ``test-siso``
-     - killed
+     - killed (check)
    * - M26
      - siso
      - datapath
@@ -375,19 +381,19 @@ Results
    * - M27
      - stop
      - datapath
-     - ``stop/stn_stop.sv:99``
-     - ``bank_bit   = '0;``
-     - ``bank_bit   = '1;``
+     - ``stop/stn_stop.sv:99, now 105``
+     - ``bank_bit = '0;``
+     - ``bank_bit = '1;``
      - ``test-stop``
      - waived
    * - M28
      - stop
      - control
-     - ``stop/stn_stop.sv:254``
+     - ``stop/stn_stop.sv:254, now 265``
      - ``assign wr = i_rst_n && hd_valid_r && (hd_buf_r == 1'(b)) && bank_write_r[bank];``
      - ``assign wr = i_rst_n || hd_valid_r && (hd_buf_r == 1'(b)) && bank_write_r[bank];``
      - ``test-stop``
-     - killed
+     - killed (assertion)
    * - M29
      - stop
      - datapath
@@ -395,7 +401,7 @@ Results
      - ``holding_r <= 1'b0;``
      - ``holding_r <= 1'b1;``
      - ``test-stop``
-     - killed
+     - killed (check)
    * - M30
      - stop
      - control
@@ -403,7 +409,7 @@ Results
      - ``: ((WORD_BITS'(1) << chunk_count) - 1'b1);``
      - ``: ((WORD_BITS'(1) << chunk_count) + 1'b1);``
      - ``test-stop``
-     - killed
+     - killed (check)
    * - M31
      - esd
      - datapath
@@ -411,31 +417,31 @@ Results
      - ``set[{r1_r2, 1'b0}] = 1'b1;``
      - ``set[{r1_r2, 1'b0}] = 1'b0;``
      - ``test-esd``
-     - killed
+     - killed (assertion)
    * - M32
      - esd
      - datapath
-     - ``esd/stn_esd.sv:175``
+     - ``esd/stn_esd.sv:175, now 182``
      - ``entry = '0;``
      - ``entry = '1;``
      - ``test-esd``
-     - killed
+     - killed (assertion)
    * - M33
      - esd
      - control
-     - ``esd/stn_esd.sv:349``
+     - ``esd/stn_esd.sv:349, now 360``
      - ``gained_now = ((stage_r[1:0] != 2'd0) && gained_r) || accept;``
      - ``gained_now = ((stage_r[1:0] != 2'd0) && gained_r) && accept;``
      - ``test-esd``
-     - killed
+     - killed (assertion)
    * - M34
      - esd
      - control
-     - ``esd/stn_esd.sv:386``
-     - ``assign ram_wr   = i_rst_n && wr_pending_r;``
-     - ``assign ram_wr   = i_rst_n || wr_pending_r;``
+     - ``esd/stn_esd.sv:386, now 415``
+     - ``assign ram_wr = i_rst_n && wr_pending_r;``
+     - ``assign ram_wr = i_rst_n || wr_pending_r;``
      - ``test-esd``
-     - killed
+     - killed (assertion)
    * - M35
      - enc
      - control
@@ -443,7 +449,7 @@ Results
      - ``if (state_r == ENC_GEOM) begin``
      - ``if (state_r != ENC_GEOM) begin``
      - ``test-enc``
-     - killed
+     - killed (assertion)
    * - M36
      - enc
      - datapath
@@ -451,7 +457,7 @@ Results
      - ``assign o_rd_cmd_bytes = (DMA_BYTES_W'(job_r.k) - DMA_BYTES_W'(job_r.f) + DMA_BYTES_W'(7)) >> 3;``
      - ``assign o_rd_cmd_bytes = (DMA_BYTES_W'(job_r.k) + DMA_BYTES_W'(job_r.f) + DMA_BYTES_W'(7)) >> 3;``
      - ``test-enc``
-     - killed
+     - killed (assertion)
    * - M37
      - enc
      - control
@@ -459,20 +465,21 @@ Results
      - ``if (!i_rst_n) begin``
      - ``if (i_rst_n) begin``
      - ``test-enc``
-     - killed
+     - killed (check)
    * - M38
      - enc
      - datapath
      - ``enc/stn_enc_walk.sv:111``
-     - ``chunk_r  <= '0;``
-     - ``chunk_r  <= '1;``
+     - ``chunk_r <= '0;``
+     - ``chunk_r <= '1;``
      - ``test-enc``
-     - killed
+     - killed (assertion)
 
 Survivors
 ---------
 
-Twelve mutants survived the first run. Each was closed as follows.
+Twelve mutants survived the first run of the first draw. Each was closed as
+follows, and none of them survives now.
 
 * M08 (``llrmem``): a write was held whenever its half matched the half of the
   last held row, one cycle late but never lost. ``tb_stn_llrmem.sv`` gained
@@ -508,56 +515,55 @@ Twelve mutants survived the first run. Each was closed as follows.
   lanes step, a setup, then a step with no start, which must advance
   ``o_fwd_row_nat`` by one. The mutant wraps the counter to 0 instead and is
   killed by that check.
-* M23 (``siso``): the held flag of the neighbour's segment beta. The row left
-  the table because its line is gone. The flag only stopped the store at the
-  end of a half-iteration in which no beta had arrived from engine t + 1, and
-  that cannot happen: the four engines take the same start, segment length and
-  input strobes, so the beta of engine t + 1 arrives in the cycle in which
-  this engine sends its own, at the end of its window 0 and before its
-  finish. The flag was removed from ``stn_siso``, and the
-  assertion ``a_seg_beta_before_finish`` now checks in every test that a beta
-  arrived in each half-iteration that finishes. ``make test-siso`` passed
-  with the change and the assertion never fired.
+
+Rows that left the table
+------------------------
+
+M23 (``siso``, the held flag of the neighbour's segment beta) left the table
+because its line is gone. The flag only stopped the store at the
+end of a half-iteration in which no beta had arrived from engine t + 1, and
+that cannot happen: the four engines take the same start, segment length and
+input strobes, so the beta of engine t + 1 arrives in the cycle in which
+this engine sends its own, at the end of its window 0 and before its
+finish. The flag was removed from ``stn_siso``, and the
+assertion ``a_seg_beta_before_finish`` now checks in every test that a beta
+arrived in each half-iteration that finishes. ``make test-siso`` passed
+with the change and the assertion never fired.
+
+No other row has left the table. Every line of the rows on files that were
+later reformatted to Verible's style (``rtl/stop``, ``stn_llrmem.sv`` and
+``stn_sched_load.sv``) was found again: M07, M08, M27 and M28 by the diff,
+M22, M29 and M30 at unchanged lines.
 
 What was run
 ------------
 
-All 30 rows of the first draw were run with ``dv/mutants/run.sh -j 8`` on the
-RTL of commit ``7f92aaf``. The result was 24 killed (13 by a check, 11 by an
-assertion, none by a watchdog), 2 proved equivalent, 2 waived and 2 open (M12
-and M23). The machine carried other builds and layout runs at the same time,
-so the run took 16 minutes of wall time for 58 minutes of CPU time. Each row
-rebuilds the simulators of its test target, which is most of the cost, and
-the two ``eqy`` proofs add about 4 minutes of CPU time. That first run
-reported M04 to M06 as ``no-build`` because the runner had not created the
-build folder that the ``dma`` target expects. The runner was fixed and the
-rerun killed all three.
+All 37 rows ran with ``make -j8 mutants`` in a clean clone, on the RTL of
+commit ``4ff917a`` and with an empty ``HOME``. The machine was shared with
+other builds and layout runs, and its load average stayed between 30 and 50
+on eight cores. The target took 67 minutes of wall time. The eleven unit test targets
+that the rows wait for took the first 27 minutes, and the rows the other 40.
 
-The rows that later changes touch were then run again on the RTL at the time
-of writing, with ``-j 1`` and a limit of 2,400 s. The machine had a load
-average above 30, and a first attempt with the 600 s limit stopped M15 and
-M16 at the limit, M15 while ``test-ratedm`` was still building its
-simulators. A ``timeout`` is not a result, so M16 keeps its result of the
-first run.
+* 33 rows were killed, 14 by an assertion and 19 by a check, as named by the
+  first failure in each log. No row needed the cycle watchdog.
+* M26 was proved equivalent by ``eqy`` in 681 s.
+* M15 and M27 survived and are waived.
+* M01 survived its test as before, and its ``eqy`` proof was stopped at the
+  limit of 1,200 s that the runner then gave it, with every partition that it
+  had reached proved. The runner now gives a proof twice the limit of the test
+  and four processes. Run again with that runner
+  (``dv/mutants/run.sh -j 2 M01 M26``) at a load average near 35, M01 was
+  proved equivalent in 662 s and M26 in 280 s, so the result column gives
+  both as equivalent.
 
-* M31 to M38, the ``esd`` and ``enc`` rows: 8 killed, all by an assertion.
-* M24, M25 and M26, because ``stn_siso`` changed: killed, killed, and
-  equivalent by ``eqy`` in 68 s.
-* M09 and M10, because ``test-prim`` changed: both killed.
-* M03, because the completion lanes of ``stn_csr`` are now two-port RAMs
-  without a mask: killed by the new ``a_whole_word`` assertion.
-* M15, which moved by 37 lines and whose text occurs twice in its file:
-  waived as before. Its line number in the table was moved to the same
-  statement (the reset branch of ``llr_live_r``), because the rank rule reads
-  the committed file, which on a clean checkout no longer holds the text at the
-  old line. Its text and fault are unchanged.
-* M12: killed by the new check of ``tb_stn_qpp.sv`` in 66 s.
+In every row the build took more than 90% of the time. Verilator flattens the
+design into a few large C++ files of the model's root, every mutation changes
+them, and their compilation (up to 10 minutes each for ``stn_dma`` at that
+load) is the cost that the compiler cache cannot remove. The unit tests
+themselves ran for seconds in most killed rows, because a
+killed test stops at its first failed check or assertion. Before the cache,
+one build of the ``stn_csr`` testbench took 375 s at the same load, and a
+mutated one 59 s with the cache.
 
-The other rows were not run again, and their results are those of the first
-run. The rows of ``sched`` use ``test-sched``, and ``test-top`` was not run
-against any mutant.
-
-``make test-mutants`` now runs as many rows at once as the ``-j`` of make,
-instead of a fixed eight. Each row still rebuilds its simulators from scratch,
-because a build shared between rows would have to prove that the mutated file
-is the only input that changed.
+The results of earlier runs, before the table was followed through the
+history, are in the history of this note.
