@@ -556,6 +556,11 @@ that the rows wait for took the first 27 minutes, and the rows the other 40.
   proved equivalent in 662 s and M26 in 280 s, so the result column gives
   both as equivalent.
 
+The same rows also ran inside ``.ci/run`` in a second clean clone, partly at
+the same time. There all 37 passed with the same results, M01 proved in
+947 s and M26 in 368 s, and the rows ran in the last 22 of its 72 minutes,
+after ``make test`` had built and passed the unit tests they wait for.
+
 In every row the build took more than 90% of the time. Verilator flattens the
 design into a few large C++ files of the model's root, every mutation changes
 them, and their compilation (up to 10 minutes each for ``stn_dma`` at that
