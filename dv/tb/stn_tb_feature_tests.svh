@@ -29,7 +29,6 @@ class stn_tb_feature_tests extends stn_tb_tests;
       "enc_reset": enc_reset();
       "enc_loop": enc_loop();
       "latency_enc": latency_enc();
-`include "stn_tb_gls_tests.svh"
       default: super.run(name);
     endcase
   endtask
