@@ -1,7 +1,9 @@
 // Host registers, descriptor ring, completion queue and interrupt.
 module stn_csr
   import stn_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = RING_SLOTS  // ring slots in use, a power of two
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -47,13 +49,17 @@ module stn_csr
   localparam int unsigned STRB_W = AXIL_DATA_W / 8;
   localparam int unsigned BYTE_W = 8;
   localparam int unsigned WORD_SEL_W = $clog2(DESC_WORDS);
-  localparam int unsigned RING_ADDR_W = SLOT_W + WORD_SEL_W;
-  localparam int unsigned RING_WORDS = RING_SLOTS * DESC_WORDS;
-  localparam int unsigned AREA_LSB = RING_ADDR_W + 2;  // DESC and CMPL areas of 1 KB
+  localparam int unsigned RING_SLOT_W = $clog2(SLOTS);
+  localparam int unsigned RING_IDX_W = RING_SLOT_W + 1;  // indices carry a wrap bit
+  localparam int unsigned RING_ADDR_W = RING_SLOT_W + WORD_SEL_W;
+  localparam int unsigned RING_WORDS = SLOTS * DESC_WORDS;
+  localparam int unsigned SLOT_LSB = WORD_SEL_W + 2;
+  localparam int unsigned AREA_LSB = SLOT_LSB + SLOT_W;  // DESC and CMPL areas of 1 KB
   localparam int unsigned PERM_IDX_W = $clog2(SUBBLOCK_COLS);
   localparam int unsigned PERM_AREA_LSB = PERM_IDX_W + 2;
   localparam int unsigned CMPL_USED = CMPL_ACC_BASE + ACC_COUNTERS;
-  localparam int unsigned REG_BITS_W = (IDX_W > PERM_W) ? IDX_W : PERM_W;  // widest register field
+  // Widest register field
+  localparam int unsigned REG_BITS_W = (RING_IDX_W > PERM_W) ? RING_IDX_W : PERM_W;
 
   // REGISTER FIELDS
   localparam int unsigned STATUS_BUSY = 0;
@@ -188,9 +194,9 @@ module stn_csr
   logic [REG_BITS_W-1:0] wr_old;
   logic [REG_BITS_W-1:0] wr_merged;
   logic [REG_BITS_W-1:0] wr_field_mask;
-  logic [IDX_W-1:0] wr_index;
-  logic [SLOT_W-1:0] wr_slot;
-  logic [SLOT_W-1:0] wr_slot_offset;
+  logic [RING_IDX_W-1:0] wr_index;
+  logic [RING_SLOT_W-1:0] wr_slot;
+  logic [RING_SLOT_W-1:0] wr_slot_offset;
   logic wr_slot_owned;
   logic [PERM_IDX_W-1:0] wr_perm_idx;
   logic wr_accept;
@@ -199,7 +205,7 @@ module stn_csr
 
   // READ DECODE
   target_e rd_target;
-  logic [SLOT_W-1:0] rd_slot;
+  logic [RING_SLOT_W-1:0] rd_slot;
   logic [WORD_SEL_W-1:0] rd_word;
   logic [PERM_IDX_W-1:0] rd_perm_idx;
   logic rd_cmpl_lane;
@@ -214,17 +220,17 @@ module stn_csr
   logic [WORD_SEL_W-1:0] read_lane_r;
 
   // RING INDICES
-  logic [IDX_W-1:0] ring_pi_r;
-  logic [IDX_W-1:0] ring_pi_nxt;
-  logic [IDX_W-1:0] dispatch_idx_r;
-  logic [IDX_W-1:0] dispatch_idx_nxt;
-  logic [IDX_W-1:0] cq_pi_r;
-  logic [IDX_W-1:0] cq_pi_nxt;
-  logic [IDX_W-1:0] cq_ci_r;
-  logic [IDX_W-1:0] cq_ci_nxt;
-  logic [IDX_W-1:0] ring_occupancy;
-  logic [IDX_W-1:0] posted_count;
-  logic [IDX_W-1:0] new_ring_distance;
+  logic [RING_IDX_W-1:0] ring_pi_r;
+  logic [RING_IDX_W-1:0] ring_pi_nxt;
+  logic [RING_IDX_W-1:0] dispatch_idx_r;
+  logic [RING_IDX_W-1:0] dispatch_idx_nxt;
+  logic [RING_IDX_W-1:0] cq_pi_r;
+  logic [RING_IDX_W-1:0] cq_pi_nxt;
+  logic [RING_IDX_W-1:0] cq_ci_r;
+  logic [RING_IDX_W-1:0] cq_ci_nxt;
+  logic [RING_IDX_W-1:0] ring_occupancy;
+  logic [RING_IDX_W-1:0] posted_count;
+  logic [RING_IDX_W-1:0] new_ring_distance;
   logic ring_pi_ok;
   logic cq_ci_ok;
   logic busy;
@@ -234,29 +240,30 @@ module stn_csr
   logic irq_enable_nxt;
   logic halted_r;
   logic halted_nxt;
-  logic [IDX_W-1:0] halt_idx_r;
-  logic [IDX_W-1:0] halt_idx_nxt;
-  logic [IDX_W-1:0] halt_distance;
+  logic [RING_IDX_W-1:0] halt_idx_r;
+  logic [RING_IDX_W-1:0] halt_idx_nxt;
+  logic [RING_IDX_W-1:0] halt_distance;
   logic report_earlier;
   logic [SUBBLOCK_COLS-1:0][PERM_W-1:0] perm_r;
   logic [SUBBLOCK_COLS-1:0][PERM_W-1:0] perm_nxt;
 
   // SLOT STATE
-  logic [RING_SLOTS-1:0] dispatched_r;  // dispatched, not yet reported
-  logic [RING_SLOTS-1:0] dispatched_nxt;
-  logic [RING_SLOTS-1:0] reported_r;  // reported, not yet posted
-  logic [RING_SLOTS-1:0] reported_nxt;
-  logic [RING_SLOTS-1:0] cmpl_irq_r;
-  logic [RING_SLOTS-1:0] cmpl_irq_nxt;
-  logic [RING_SLOTS-1:0] posted_mask;
+  logic [SLOTS-1:0] dispatched_r;  // dispatched, not yet reported
+  logic [SLOTS-1:0] dispatched_nxt;
+  logic [SLOTS-1:0] reported_r;  // reported, not yet posted
+  logic [SLOTS-1:0] reported_nxt;
+  logic [SLOTS-1:0] cmpl_irq_r;
+  logic [SLOTS-1:0] cmpl_irq_nxt;
+  logic [SLOTS-1:0] posted_mask;
   logic irq_pending;
   logic irq_r;
 
   // JOB REPORTS
+  logic [RING_SLOT_W-1:0] cmpl_slot;
   logic report_write;
-  logic [SLOT_W-1:0] report_offset;
-  logic [IDX_W-1:0] report_index;
-  logic [SLOT_W-1:0] head_slot;
+  logic [RING_SLOT_W-1:0] report_offset;
+  logic [RING_IDX_W-1:0] report_index;
+  logic [RING_SLOT_W-1:0] head_slot;
   logic post;
   logic [AXIL_DATA_W-1:0] cmpl_wdata[CMPL_USED];
   logic [AXIL_DATA_W-1:0] cmpl_rdata[CMPL_WORDS];
@@ -270,7 +277,7 @@ module stn_csr
   logic capture_valid_r;
   logic [WORD_SEL_W-1:0] capture_word_r;
   logic desc_accept;
-  logic [SLOT_W-1:0] dispatch_slot;
+  logic [RING_SLOT_W-1:0] dispatch_slot;
   desc_t desc_r;
   desc_t desc_nxt;
 
@@ -327,9 +334,9 @@ module stn_csr
   assign busy = (ring_pi_r != cq_pi_r);
 
   assign new_ring_distance = wr_index - cq_ci_r;
-  assign ring_pi_ok = (new_ring_distance <= IDX_W'(RING_SLOTS))
+  assign ring_pi_ok = (new_ring_distance <= RING_IDX_W'(SLOTS))
                    && (new_ring_distance >= ring_occupancy);
-  assign cq_ci_ok = (IDX_W'(wr_index - cq_ci_r) <= posted_count);
+  assign cq_ci_ok = (RING_IDX_W'(wr_index - cq_ci_r) <= posted_count);
 
   // HOST WRITE
   // A write executes in the cycle it is presented. Every register field sits in byte 0, and
@@ -338,9 +345,9 @@ module stn_csr
   assign wr_mask = strobe_mask(wr_strb);
   assign wr_field_mask = wr_mask[REG_BITS_W-1:0];
   assign wr_merged = (wr_old & ~wr_field_mask) | (wr_data[REG_BITS_W-1:0] & wr_field_mask);
-  assign wr_index = wr_merged[IDX_W-1:0];
-  assign wr_slot = wr_addr[AREA_LSB-1-:SLOT_W];
-  assign wr_slot_offset = wr_slot - cq_ci_r[SLOT_W-1:0];
+  assign wr_index = wr_merged[RING_IDX_W-1:0];
+  assign wr_slot = wr_addr[SLOT_LSB+:RING_SLOT_W];
+  assign wr_slot_offset = wr_slot - cq_ci_r[RING_SLOT_W-1:0];
   assign wr_slot_owned = ({1'b0, wr_slot_offset} < ring_occupancy);
   assign wr_perm_idx = wr_addr[PERM_AREA_LSB-1:2];
 
@@ -348,8 +355,8 @@ module stn_csr
     wr_old = '0;
     unique case (wr_target)
       TARGET_IRQ_ENABLE: wr_old[0] = irq_enable_r;
-      TARGET_RING_PI: wr_old[IDX_W-1:0] = ring_pi_r;
-      TARGET_CQ_CI: wr_old[IDX_W-1:0] = cq_ci_r;
+      TARGET_RING_PI: wr_old[RING_IDX_W-1:0] = ring_pi_r;
+      TARGET_CQ_CI: wr_old[RING_IDX_W-1:0] = cq_ci_r;
       TARGET_PERM: wr_old[PERM_W-1:0] = perm_r[wr_perm_idx];
       default: wr_old = '0;
     endcase
@@ -377,11 +384,11 @@ module stn_csr
   // waits one cycle when a report writes the same slot, because the two-port wrapper forbids a
   // read and a write of one address in a cycle.
   assign rd_target = decode_target(rd_addr[AXIL_ADDR_W-1:2]);
-  assign rd_slot = rd_addr[AREA_LSB-1-:SLOT_W];
+  assign rd_slot = rd_addr[SLOT_LSB+:RING_SLOT_W];
   assign rd_word = rd_addr[WORD_SEL_W+1:2];
   assign rd_perm_idx = rd_addr[PERM_AREA_LSB-1:2];
   assign rd_cmpl_lane = (rd_target == TARGET_CMPL) && (rd_word < WORD_SEL_W'(CMPL_USED));
-  assign cmpl_collision = rd_cmpl_lane && report_write && (i_cmpl_slot == rd_slot);
+  assign cmpl_collision = rd_cmpl_lane && report_write && (cmpl_slot == rd_slot);
   assign rd_issue = rd_valid && !wr_valid && !cmpl_collision;
   assign desc_read = rd_issue && (rd_target == TARGET_DESC);
 
@@ -398,13 +405,13 @@ module stn_csr
       end
       TARGET_IRQ_ENABLE: read_value[0] = irq_enable_r;
       TARGET_IRQ_STATUS: read_value[0] = irq_pending;
-      TARGET_RING_PI: read_value[IDX_W-1:0] = ring_pi_r;
-      TARGET_DISPATCH_IDX: read_value[IDX_W-1:0] = dispatch_idx_r;
-      TARGET_CQ_PI: read_value[IDX_W-1:0] = cq_pi_r;
-      TARGET_CQ_CI: read_value[IDX_W-1:0] = cq_ci_r;
+      TARGET_RING_PI: read_value[RING_IDX_W-1:0] = ring_pi_r;
+      TARGET_DISPATCH_IDX: read_value[RING_IDX_W-1:0] = dispatch_idx_r;
+      TARGET_CQ_PI: read_value[RING_IDX_W-1:0] = cq_pi_r;
+      TARGET_CQ_CI: read_value[RING_IDX_W-1:0] = cq_ci_r;
       TARGET_HALT: begin
         read_value[0] = halted_r;
-        read_value[HALT_IDX_LSB+:IDX_W] = halt_idx_r;
+        read_value[HALT_IDX_LSB+:RING_IDX_W] = halt_idx_r;
       end
       TARGET_RESUME: read_value = '0;
       TARGET_PERM: read_value[PERM_W-1:0] = perm_r[rd_perm_idx];
@@ -449,9 +456,9 @@ module stn_csr
 
   always_comb begin
     if (desc_write) begin
-      ring_ram_addr = wr_addr[AREA_LSB-1:2];
+      ring_ram_addr = {wr_slot, wr_addr[SLOT_LSB-1:2]};
     end else if (desc_read) begin
-      ring_ram_addr = rd_addr[AREA_LSB-1:2];
+      ring_ram_addr = {rd_slot, rd_word};
     end else begin
       ring_ram_addr = {dispatch_slot, fetch_word_r};
     end
@@ -471,7 +478,7 @@ module stn_csr
   );
 
   // DESCRIPTOR FETCH
-  assign dispatch_slot = dispatch_idx_r[SLOT_W-1:0];
+  assign dispatch_slot = dispatch_idx_r[RING_SLOT_W-1:0];
   assign desc_accept   = o_desc_valid && i_desc_ready;
 
   always_comb begin
@@ -567,15 +574,16 @@ module stn_csr
   // The offer drops while halted, and a halting report is never sent with an accept
   assign o_desc_valid = i_rst_n && (fetch_state_r == FETCH_FULL) && !halted_r;
   assign o_desc = desc_r;
-  assign o_desc_slot = dispatch_slot;
+  assign o_desc_slot = SLOT_W'(dispatch_slot);
 
   // COMPLETION STORE
   // A report is taken in any cycle, so each used completion word has a lane of its own and
   // the whole entry is written in the report cycle.
   assign o_cmpl_ready = i_rst_n;
-  assign report_write = i_cmpl_valid && o_cmpl_ready && dispatched_r[i_cmpl_slot];
-  assign report_offset = i_cmpl_slot - cq_ci_r[SLOT_W-1:0];
-  assign report_index = cq_ci_r + IDX_W'(report_offset);
+  assign cmpl_slot = i_cmpl_slot[RING_SLOT_W-1:0];
+  assign report_write = i_cmpl_valid && o_cmpl_ready && dispatched_r[cmpl_slot];
+  assign report_offset = cmpl_slot - cq_ci_r[RING_SLOT_W-1:0];
+  assign report_index = cq_ci_r + RING_IDX_W'(report_offset);
 
   always_comb begin
     cmpl_wdata[CMPL_RESULT] = '0;
@@ -599,12 +607,12 @@ module stn_csr
       logic [LANE_W-1:0] lane_rdata;
 
       stn_ram_2p #(
-          .DEPTH(RING_SLOTS),
+          .DEPTH(SLOTS),
           .WIDTH(LANE_W)
       ) u_lane (
           .i_clk  (i_clk),
           .i_wr   (report_write),
-          .i_waddr(i_cmpl_slot),
+          .i_waddr(cmpl_slot),
           .i_wdata(cmpl_wdata[lane][LANE_W-1:0]),
           .i_wmask({LANE_W{1'b1}}),
           .i_rd   (rd_issue && rd_cmpl_lane && (rd_word == WORD_SEL_W'(lane))),
@@ -619,7 +627,7 @@ module stn_csr
   end
 
   // COMPLETION QUEUE
-  assign head_slot = cq_pi_r[SLOT_W-1:0];
+  assign head_slot = cq_pi_r[RING_SLOT_W-1:0];
   assign post = reported_r[head_slot];
 
   always_comb begin
@@ -630,9 +638,9 @@ module stn_csr
       dispatched_nxt[dispatch_slot] = 1'b1;
     end
     if (report_write) begin
-      dispatched_nxt[i_cmpl_slot] = 1'b0;
-      reported_nxt[i_cmpl_slot]   = 1'b1;
-      cmpl_irq_nxt[i_cmpl_slot]   = i_cmpl.irq;
+      dispatched_nxt[cmpl_slot] = 1'b0;
+      reported_nxt[cmpl_slot]   = 1'b1;
+      cmpl_irq_nxt[cmpl_slot]   = i_cmpl.irq;
     end
     if (post) begin
       reported_nxt[head_slot] = 1'b0;
@@ -642,8 +650,8 @@ module stn_csr
   // INDICES AND CONTROL
   assign ring_pi_nxt = (wr_do && (wr_target == TARGET_RING_PI)) ? wr_index : ring_pi_r;
   assign cq_ci_nxt = (wr_do && (wr_target == TARGET_CQ_CI)) ? wr_index : cq_ci_r;
-  assign dispatch_idx_nxt = dispatch_idx_r + IDX_W'(desc_accept);
-  assign cq_pi_nxt = cq_pi_r + IDX_W'(post);
+  assign dispatch_idx_nxt = dispatch_idx_r + RING_IDX_W'(desc_accept);
+  assign cq_pi_nxt = cq_pi_r + RING_IDX_W'(post);
   assign irq_enable_nxt = (wr_do && (wr_target == TARGET_IRQ_ENABLE)) ? wr_merged[0] : irq_enable_r;
 
   always_comb begin
@@ -670,8 +678,8 @@ module stn_csr
 
   // INTERRUPT
   always_comb begin
-    for (int unsigned s = 0; s < RING_SLOTS; s++) begin
-      posted_mask[s] = {1'b0, SLOT_W'(s) - cq_ci_r[SLOT_W-1:0]} < posted_count;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      posted_mask[s] = {1'b0, RING_SLOT_W'(s) - cq_ci_r[RING_SLOT_W-1:0]} < posted_count;
     end
   end
 
@@ -715,14 +723,14 @@ module stn_csr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [IDX_W-1:0] dispatch_distance;
-  logic [IDX_W-1:0] unposted_count;
+  logic [RING_IDX_W-1:0] dispatch_distance;
+  logic [RING_IDX_W-1:0] unposted_count;
 
   assign dispatch_distance = dispatch_idx_r - cq_ci_r;
   assign unposted_count = dispatch_idx_r - cq_pi_r;
 
   a_ring_occupancy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_occupancy <= IDX_W'(RING_SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_occupancy <= RING_IDX_W'(SLOTS));
 
   a_index_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -740,7 +748,7 @@ module stn_csr
 
   a_report_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmpl_valid |-> dispatched_r[i_cmpl_slot]);
+      i_cmpl_valid |-> dispatched_r[cmpl_slot]);
 
   a_post_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -774,6 +782,28 @@ module stn_csr
 
   a_write_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_issue |-> !wr_valid);
+
+  // The oldest unposted job is posted within HEAD_WAIT_MAX cycles of reaching the head. The
+  // bound is eight times the time a K = 6,144 job at eight iterations takes at full bus
+  // speed, so it fires on a lost or stuck job and not on a slow memory.
+  localparam int unsigned HEAD_WAIT_W = 18;
+  localparam logic [HEAD_WAIT_W-1:0] HEAD_WAIT_MAX = '1;
+
+  logic [HEAD_WAIT_W-1:0] head_wait_r;
+  logic head_in_flight;
+
+  assign head_in_flight = dispatched_r[head_slot] || reported_r[head_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || post) begin
+      head_wait_r <= '0;
+    end else if (head_in_flight && head_wait_r != HEAD_WAIT_MAX) begin
+      head_wait_r <= head_wait_r + 1'b1;
+    end
+  end
+
+  a_head_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_wait_r != HEAD_WAIT_MAX);
 `endif
 
 endmodule

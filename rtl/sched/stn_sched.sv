@@ -501,6 +501,40 @@ module stn_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(desc_accept && o_cmpl_valid && o_cmpl.halt));
 
+  // Each report carries the tag, interrupt bit and kind of the job taken for its slot, and
+  // only the newest job may halt dispatch
+  logic [RING_SLOTS-1:0][31:0] taken_tag_r;
+  logic [RING_SLOTS-1:0] taken_irq_r;
+  logic [RING_SLOTS-1:0] taken_encode_r;
+  logic [SLOT_W-1:0] newest_slot_r;
+  logic report_encode_status;
+
+  always_ff @(posedge i_clk) begin
+    if (desc_accept) begin
+      taken_tag_r[i_desc_slot]    <= i_desc.tag;
+      taken_irq_r[i_desc_slot]    <= i_desc.irq;
+      taken_encode_r[i_desc_slot] <= i_desc.job_type == JOB_ENCODE;
+      newest_slot_r               <= i_desc_slot;
+    end
+  end
+
+  assign report_encode_status = o_cmpl.status inside {STATUS_AXI_ENC_RD, STATUS_AXI_ENC_WR};
+
+  a_report_of_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmpl_taken |-> o_cmpl.tag == taken_tag_r[o_cmpl_slot] &&
+      o_cmpl.irq == taken_irq_r[o_cmpl_slot]);
+
+  a_report_of_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmpl_taken |-> taken_encode_r[o_cmpl_slot] ?
+      (report_encode_status || o_cmpl.status inside {STATUS_OK, STATUS_PARAM, STATUS_QPP}) :
+      !report_encode_status);
+
+  a_halt_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmpl_valid && o_cmpl.halt |-> o_cmpl_slot == newest_slot_r);
+
   logic cmpl_wait;
   logic [$bits({o_cmpl, o_cmpl_slot})-1:0] cmpl_fields;
 
@@ -519,6 +553,73 @@ module stn_sched
   a_sets_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_ratedm_clk_en && decode_busy) |-> (o_llr_load_set != o_llr_dec_set));
+
+  // The set being loaded is never the set of the job that has entered the decode stage
+  a_load_set_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_ratedm_clk_en || loaded_valid) |-> (o_llr_load_set != o_llr_dec_set));
+
+  // Owners of the hard-decision buffers, seen from the stopping-unit ports: the running
+  // half-iteration, the half-iterations waiting for a verdict, and the output buffer claimed
+  // by a stopping verdict until its read-out ends. Each buffer has at most one owner, and a
+  // free buffer has none.
+  logic [1:0] sweep_valid_r;
+  logic [1:0] sweep_buf_r;
+  logic [1:0] claimed_r;
+  logic verdict_stops;
+  logic [1:0][2:0] hard_owner;
+
+  assign verdict_stops = i_stop_verdict_valid && (i_stop_verdict_stop != STOP_NONE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_valid_r <= '0;
+      claimed_r     <= '0;
+    end else begin
+      if (verdict_stops) begin
+        sweep_valid_r <= '0;
+      end else begin
+        if (i_stop_verdict_valid) begin
+          sweep_valid_r  <= {1'b0, sweep_valid_r[1]};
+          sweep_buf_r[0] <= sweep_buf_r[1];
+        end
+        if (o_stop_hi_done) begin
+          if (i_stop_verdict_valid ? !sweep_valid_r[1] : !sweep_valid_r[0]) begin
+            sweep_valid_r[0] <= 1'b1;
+            sweep_buf_r[0]   <= o_stop_hi_buf;
+          end else begin
+            sweep_valid_r[1] <= 1'b1;
+            sweep_buf_r[1]   <= o_stop_hi_buf;
+          end
+        end
+      end
+      if (verdict_stops) begin
+        claimed_r[i_stop_verdict_buf] <= 1'b1;
+      end
+      if (i_stop_out_done) begin
+        claimed_r[o_stop_out_buf] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_hard_owner
+    assign hard_owner[b][0] = siso_clk_en && (o_stop_hd_buf == 1'(b));
+    assign hard_owner[b][1] = (sweep_valid_r[0] && sweep_buf_r[0] == 1'(b)) ||
+        (sweep_valid_r[1] && sweep_buf_r[1] == 1'(b));
+    assign hard_owner[b][2] = claimed_r[b];
+
+    a_hard_one_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        hard_owner[b]
+    ) && !(sweep_valid_r[0] && sweep_valid_r[1] && sweep_buf_r[0] == sweep_buf_r[1]));
+
+    a_hard_free_unowned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_stop_buf_free[b] |-> hard_owner[b] == '0);
+  end
+
+  a_hard_write_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop_hd_valid |-> siso_clk_en);
 
   // At most one job in each stage, and a stage takes a job only when empty
   a_stage_slots_distinct :

@@ -543,6 +543,11 @@ module stn_sched_decode
   a_stray_outputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_siso_out_valid[0] |-> live_r);
 
+  // LLR reads are made and returned only for the job in the decode stage
+  a_reads_of_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_llr_rd_valid || inflight_r != '0) |-> state_r inside {DEC_RUN, DEC_DRAIN});
+
   a_reads_returned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_llr_rd_valid |-> (inflight_r != '0));
 
