@@ -1,0 +1,732 @@
+// Formal harness for buffer ownership: stn_sched and stn_stop with free units around them.
+module stn_own_formal
+  import stn_pkg::*;
+  import stn_sched_pkg::*;
+#(
+    parameter bit CHECK_LLR  = 1'b1,
+    parameter bit CHECK_HARD = 1'b1,
+    parameter bit COVER      = 1'b0
+) (
+    input logic i_clk,
+
+    // JOB SOURCE
+    input logic               i_desc_new,
+    input desc_t              i_desc,
+    input logic  [SLOT_W-1:0] i_desc_slot,
+
+    // ENVIRONMENT CHOICES
+    input logic            i_load_finish,
+    input logic      [1:0] i_load_error,
+    input logic            i_load_fetch,
+    input logic            i_enc_finish,
+    input logic      [1:0] i_enc_error,
+    input logic            i_enc_fetch,
+    input logic            i_setup_finish,
+    input logic            i_collision,
+    input logic            i_hold,
+    input logic            i_release,
+    input logic            i_overflow,
+    input logic            i_siso_out,
+    input logic            i_siso_done,
+    input siso_out_t       i_siso_data,
+    input logic            i_cmd_ready,
+    input logic            i_dec_ready,
+    input logic            i_write_finish,
+    input logic            i_write_error
+);
+
+  localparam int unsigned WAIT_W = 3;
+  localparam int unsigned UNIT_MAX = 4;  // cycles a rate-recovery or encoder run may take
+  localparam int unsigned HANDSHAKE_MAX = 2;  // cycles READY or done may wait
+  localparam int unsigned LLR_LATENCY = 2;  // LLRMEM_RD_LATENCY
+
+  // Initial values are allowed here because the harness is never synthesized
+  logic [1:0] cycle_r = '0;
+  logic rst_n;
+
+  assign rst_n = cycle_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (cycle_r != '1) begin
+      cycle_r <= cycle_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // JOB SOURCE
+  // Any descriptor, held until taken. The range checks of dispatch are cut in the script, so
+  // every kind of job reaches the stages.
+  logic desc_valid;
+  logic desc_ready;
+  desc_t desc;
+  logic [SLOT_W-1:0] desc_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      desc_valid <= 1'b0;
+    end else if (!desc_valid || desc_ready) begin
+      desc_valid <= i_desc_new;
+      desc       <= i_desc;
+      desc_slot  <= i_desc_slot;
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // UNITS UNDER PROOF
+  logic cmpl_valid;
+  cmpl_t cmpl;
+  logic [SLOT_W-1:0] cmpl_slot;
+
+  // Rate recovery
+  logic ratedm_clk_en;
+  logic load_start;
+  desc_t load_desc;
+  logic load_done;
+  status_e load_status;
+  logic load_first_fetch;
+
+  // Encoder
+  logic enc_clk_en;
+  logic enc_start;
+  desc_t enc_desc;
+  logic enc_done;
+  status_e enc_status;
+  logic enc_first_fetch;
+
+  // QPP generator
+  logic qpp_setup;
+  logic [K_W-1:0] qpp_k;
+  logic [QPP_F_W-1:0] qpp_f1;
+  logic [QPP_F_W-1:0] qpp_f2;
+  logic qpp_setup_done;
+  logic qpp_interleave;
+  logic qpp_fwd_start;
+  logic qpp_fwd_step;
+  logic qpp_bwd_start;
+  logic qpp_bwd_step;
+  logic qpp_collision;
+
+  // LLR and extrinsic memory
+  logic llr_load_set;
+  logic llr_dec_set;
+  logic llr_rd_valid;
+  logic llr_rd_interleave;
+  logic [ROW_W-1:0] llr_rd_row;
+  logic [ROW_W-1:0] llr_rd_row_nat;
+  logic [LANES-1:0][BANK_W-1:0] llr_rd_bank;
+  logic llr_wr_valid;
+  logic [ROW_W-1:0] llr_wr_row;
+  logic [LANES-1:0][BANK_W-1:0] llr_wr_bank;
+  extr_word_t [LANES-1:0] llr_wr_data;
+  logic [LLR_LATENCY-1:0] llr_return;
+  logic hold_r;
+  logic hold_overflow;
+
+  // SISO engines
+  logic [LANES-1:0] siso_clk_en;
+  dec_mode_e siso_mode;
+  logic [SCALE_W-1:0] siso_scale;
+  logic [SEG_W-1:0] siso_seg_len;
+  logic siso_start;
+  logic siso_dec;
+  logic siso_first_job;
+  logic siso_first_dec;
+  logic siso_abort;
+  logic siso_in_valid;
+  logic siso_out_valid;
+  siso_out_t [LANES-1:0] siso_out;
+  logic siso_done;
+  logic [ESD_THRESH_W-1:0] siso_esd_thresh;
+  logic siso_esd_decide;
+  logic siso_esd_read;
+
+  // Stopping unit
+  logic stop_hd_valid;
+  logic stop_hd_buf;
+  logic [ROW_W-1:0] stop_hd_row;
+  logic [LANES-1:0][BANK_W-1:0] stop_hd_bank;
+  logic [LANES-1:0] stop_hd_bit;
+  logic [LANES-1:0] stop_hd_changed;
+  logic [1:0] stop_buf_free;
+  logic stop_alloc;
+  logic stop_alloc_buf;
+  logic stop_abort_done;
+  logic stop_abort_buf;
+  logic stop_hi_done;
+  logic stop_hi_buf;
+  logic [HALF_W-1:0] stop_hi_h;
+  logic [K_W-1:0] stop_k;
+  logic [K_W-1:0] stop_f;
+  logic [CRC_LEN_W-1:0] stop_crc_len;
+  logic [CRC_MAX-1:0] stop_crc_poly;
+  logic stop_crc_stop;
+  logic [SIGN_W-1:0] stop_sign_count;
+  logic [ITER_W-1:0] stop_iter_limit;
+  logic stop_verdict_valid;
+  logic [HALF_W-1:0] stop_verdict_h;
+  logic stop_verdict_buf;
+  stop_reason_e stop_verdict_stop;
+  crc_result_e stop_verdict_crc;
+  logic stop_sign_due;
+  logic stop_out_start;
+  logic stop_out_buf;
+  logic [K_W-1:0] stop_out_k;
+  logic [K_W-1:0] stop_out_f;
+  logic stop_out_valid;
+  logic stop_out_ready;
+  logic [AXI_DATA_W-1:0] stop_out_data;
+  logic stop_out_last;
+  logic stop_out_done;
+  logic [LANES-1:0] acc_hard_wr;
+  logic acc_sweep_rd;
+  logic acc_out_rd;
+
+  // Decoded-bit stream
+  logic dec_cmd_valid;
+  logic dec_cmd_ready;
+  logic [AXI_ADDR_W-1:0] dec_cmd_addr;
+  logic [DMA_BYTES_W-1:0] dec_cmd_bytes;
+  logic dec_valid;
+  logic dec_ready;
+  logic [AXI_DATA_W-1:0] dec_data;
+  logic dec_done;
+  logic dec_err;
+
+  stn_sched u_sched (
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_desc_valid        (desc_valid),
+      .o_desc_ready        (desc_ready),
+      .i_desc              (desc),
+      .i_desc_slot         (desc_slot),
+      .o_cmpl_valid        (cmpl_valid),
+      .i_cmpl_ready        (1'b1),
+      .o_cmpl              (cmpl),
+      .o_cmpl_slot         (cmpl_slot),
+      .o_ratedm_clk_en     (ratedm_clk_en),
+      .o_load_start        (load_start),
+      .o_load_desc         (load_desc),
+      .i_load_done         (load_done),
+      .i_load_status       (load_status),
+      .i_load_first_fetch  (load_first_fetch),
+      .i_load_busy         (1'b0),
+      .i_perm              ('0),
+      .o_enc_clk_en        (enc_clk_en),
+      .o_enc_start         (enc_start),
+      .o_enc_desc          (enc_desc),
+      .i_enc_done          (enc_done),
+      .i_enc_status        (enc_status),
+      .i_enc_first_fetch   (enc_first_fetch),
+      .i_enc_busy          (1'b0),
+      .o_qpp_setup         (qpp_setup),
+      .o_qpp_k             (qpp_k),
+      .o_qpp_f1            (qpp_f1),
+      .o_qpp_f2            (qpp_f2),
+      .i_qpp_setup_done    (qpp_setup_done),
+      .o_qpp_interleave    (qpp_interleave),
+      .o_qpp_fwd_start     (qpp_fwd_start),
+      .o_qpp_fwd_step      (qpp_fwd_step),
+      .i_qpp_fwd_row       ('0),
+      .i_qpp_fwd_row_nat   ('0),
+      .i_qpp_fwd_bank      ('0),
+      .o_qpp_bwd_start     (qpp_bwd_start),
+      .o_qpp_bwd_step      (qpp_bwd_step),
+      .i_qpp_bwd_row       ('0),
+      .i_qpp_bwd_bank      ('0),
+      .i_qpp_collision     (qpp_collision),
+      .o_llr_load_set      (llr_load_set),
+      .o_llr_dec_set       (llr_dec_set),
+      .o_llr_rd_valid      (llr_rd_valid),
+      .o_llr_rd_interleave (llr_rd_interleave),
+      .o_llr_rd_row        (llr_rd_row),
+      .o_llr_rd_row_nat    (llr_rd_row_nat),
+      .o_llr_rd_bank       (llr_rd_bank),
+      .i_llr_rd_valid      (llr_return[LLR_LATENCY-1]),
+      .o_llr_wr_valid      (llr_wr_valid),
+      .o_llr_wr_row        (llr_wr_row),
+      .o_llr_wr_bank       (llr_wr_bank),
+      .o_llr_wr_data       (llr_wr_data),
+      .i_llr_wr_idle       (!hold_r),
+      .i_llr_hold_overflow (hold_overflow),
+      .o_siso_clk_en       (siso_clk_en),
+      .o_siso_mode         (siso_mode),
+      .o_siso_scale        (siso_scale),
+      .o_siso_seg_len      (siso_seg_len),
+      .o_siso_start        (siso_start),
+      .o_siso_dec          (siso_dec),
+      .o_siso_first_job    (siso_first_job),
+      .o_siso_first_dec    (siso_first_dec),
+      .o_siso_abort        (siso_abort),
+      .o_siso_in_valid     (siso_in_valid),
+      .i_siso_out_valid    ({LANES{siso_out_valid}}),
+      .i_siso_out          (siso_out),
+      .i_siso_done         ({LANES{siso_done}}),
+      .o_siso_esd_thresh   (siso_esd_thresh),
+      .o_siso_esd_decide   (siso_esd_decide),
+      .o_siso_esd_read     (siso_esd_read),
+      .o_stop_hd_valid     (stop_hd_valid),
+      .o_stop_hd_buf       (stop_hd_buf),
+      .o_stop_hd_row       (stop_hd_row),
+      .o_stop_hd_bank      (stop_hd_bank),
+      .o_stop_hd_bit       (stop_hd_bit),
+      .o_stop_hd_changed   (stop_hd_changed),
+      .i_stop_buf_free     (stop_buf_free),
+      .o_stop_alloc        (stop_alloc),
+      .o_stop_alloc_buf    (stop_alloc_buf),
+      .o_stop_abort_done   (stop_abort_done),
+      .o_stop_abort_buf    (stop_abort_buf),
+      .o_stop_hi_done      (stop_hi_done),
+      .o_stop_hi_buf       (stop_hi_buf),
+      .o_stop_hi_h         (stop_hi_h),
+      .o_stop_k            (stop_k),
+      .o_stop_f            (stop_f),
+      .o_stop_crc_len      (stop_crc_len),
+      .o_stop_crc_poly     (stop_crc_poly),
+      .o_stop_crc_stop     (stop_crc_stop),
+      .o_stop_sign_count   (stop_sign_count),
+      .o_stop_iter_limit   (stop_iter_limit),
+      .i_stop_verdict_valid(stop_verdict_valid),
+      .i_stop_verdict_h    (stop_verdict_h),
+      .i_stop_verdict_buf  (stop_verdict_buf),
+      .i_stop_verdict_stop (stop_verdict_stop),
+      .i_stop_verdict_crc  (stop_verdict_crc),
+      .i_stop_sign_due     (stop_sign_due),
+      .o_stop_out_start    (stop_out_start),
+      .o_stop_out_buf      (stop_out_buf),
+      .o_stop_out_k        (stop_out_k),
+      .o_stop_out_f        (stop_out_f),
+      .i_stop_out_valid    (stop_out_valid),
+      .o_stop_out_ready    (stop_out_ready),
+      .i_stop_out_data     (stop_out_data),
+      .i_stop_out_last     (stop_out_last),
+      .i_stop_out_done     (stop_out_done),
+      .o_dec_cmd_valid     (dec_cmd_valid),
+      .i_dec_cmd_ready     (dec_cmd_ready),
+      .o_dec_cmd_addr      (dec_cmd_addr),
+      .o_dec_cmd_bytes     (dec_cmd_bytes),
+      .o_dec_valid         (dec_valid),
+      .i_dec_ready         (dec_ready),
+      .o_dec_data          (dec_data),
+      .i_dec_done          (dec_done),
+      .i_dec_err           (dec_err),
+      .i_acc               ('0)
+  );
+
+  stn_stop u_stop (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_hd_valid     (stop_hd_valid),
+      .i_hd_buf       (stop_hd_buf),
+      .i_hd_row       (stop_hd_row),
+      .i_hd_bank      (stop_hd_bank),
+      .i_hd_bit       (stop_hd_bit),
+      .i_hd_changed   (stop_hd_changed),
+      .o_buf_free     (stop_buf_free),
+      .i_alloc        (stop_alloc),
+      .i_alloc_buf    (stop_alloc_buf),
+      .i_abort_done   (stop_abort_done),
+      .i_abort_buf    (stop_abort_buf),
+      .i_hi_done      (stop_hi_done),
+      .i_hi_buf       (stop_hi_buf),
+      .i_hi_h         (stop_hi_h),
+      .i_k            (stop_k),
+      .i_f            (stop_f),
+      .i_crc_len      (stop_crc_len),
+      .i_crc_poly     (stop_crc_poly),
+      .i_crc_stop     (stop_crc_stop),
+      .i_sign_count   (stop_sign_count),
+      .i_iter_limit   (stop_iter_limit),
+      .o_verdict_valid(stop_verdict_valid),
+      .o_verdict_h    (stop_verdict_h),
+      .o_verdict_buf  (stop_verdict_buf),
+      .o_verdict_stop (stop_verdict_stop),
+      .o_verdict_crc  (stop_verdict_crc),
+      .o_sign_due     (stop_sign_due),
+      .i_out_start    (stop_out_start),
+      .i_out_buf      (stop_out_buf),
+      .i_out_k        (stop_out_k),
+      .i_out_f        (stop_out_f),
+      .o_out_valid    (stop_out_valid),
+      .i_out_ready    (stop_out_ready),
+      .o_out_data     (stop_out_data),
+      .o_out_last     (stop_out_last),
+      .o_out_done     (stop_out_done),
+      .o_acc_hard_wr  (acc_hard_wr),
+      .o_acc_sweep_rd (acc_sweep_rd),
+      .o_acc_out_rd   (acc_out_rd)
+  );
+
+  // ---------------------------------------------------------------
+  // QPP GENERATOR
+  // Setup ends at any time after its pulse, and a bank collision may be flagged in any cycle
+  logic setup_pending_r;
+
+  assign qpp_setup_done = setup_pending_r && i_setup_finish;
+  assign qpp_collision  = i_collision;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      setup_pending_r <= 1'b0;
+    end else if (qpp_setup) begin
+      setup_pending_r <= 1'b1;
+    end else if (qpp_setup_done) begin
+      setup_pending_r <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // LLR AND EXTRINSIC MEMORY
+  // Reads return after the fixed latency. A write may wait in the holding register, and the
+  // overflow flag may rise in any cycle while the register is full.
+  assign hold_overflow = hold_r && i_overflow;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      llr_return <= '0;
+      hold_r <= 1'b0;
+    end else begin
+      llr_return <= {llr_return[LLR_LATENCY-2:0], llr_rd_valid};
+      if (llr_wr_valid && i_hold) begin
+        hold_r <= 1'b1;
+      end else if (i_release) begin
+        hold_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // SISO ENGINES
+  // The four engines give their W outputs in lockstep at any pace and then one done pulse.
+  // An abort stops them.
+  logic siso_active_r;
+  logic siso_outputs_left;
+
+  assign siso_outputs_left = u_sched.u_decode.out_left_r != '0;
+  assign siso_out_valid = siso_active_r && siso_outputs_left && i_siso_out;
+  assign siso_done = siso_active_r && !siso_outputs_left && i_siso_done;
+  assign siso_out = {LANES{i_siso_data}};
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      siso_active_r <= 1'b0;
+    end else if (siso_start) begin
+      siso_active_r <= 1'b1;
+    end else if (siso_abort || siso_done) begin
+      siso_active_r <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // RATE RECOVERY AND ENCODER
+  // Each run ends 1 to UNIT_MAX cycles after its start pulse, with any status the unit can give
+  logic load_running_r;
+  logic [WAIT_W-1:0] load_count_r = '0;
+  logic enc_running_r;
+  logic [WAIT_W-1:0] enc_count_r = '0;
+
+  assign load_done = load_running_r && (i_load_finish || load_count_r == WAIT_W'(UNIT_MAX - 1));
+  assign load_first_fetch = load_running_r && i_load_fetch;
+  assign enc_done = enc_running_r && (i_enc_finish || enc_count_r == WAIT_W'(UNIT_MAX - 1));
+  assign enc_first_fetch = enc_running_r && i_enc_fetch;
+
+  always_comb begin
+    unique case (i_load_error)
+      2'd1: load_status = STATUS_AXI_LLR_RD;
+      2'd2: load_status = STATUS_AXI_SB_RD;
+      2'd3: load_status = STATUS_AXI_SB_WR;
+      default: load_status = STATUS_OK;
+    endcase
+    unique case (i_enc_error)
+      2'd1: enc_status = STATUS_AXI_ENC_RD;
+      2'd2: enc_status = STATUS_AXI_ENC_WR;
+      default: enc_status = STATUS_OK;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      load_running_r <= 1'b0;
+      enc_running_r  <= 1'b0;
+    end else begin
+      if (load_start) begin
+        load_running_r <= 1'b1;
+      end else if (load_done) begin
+        load_running_r <= 1'b0;
+      end
+      if (enc_start) begin
+        enc_running_r <= 1'b1;
+      end else if (enc_done) begin
+        enc_running_r <= 1'b0;
+      end
+    end
+    load_count_r <= load_start ? '0 : load_count_r + WAIT_W'(load_running_r);
+    enc_count_r  <= enc_start ? '0 : enc_count_r + WAIT_W'(enc_running_r);
+  end
+
+  // ---------------------------------------------------------------
+  // DECODED-BIT PATH
+  // Decoded-bit stream: READY within HANDSHAKE_MAX cycles, done within HANDSHAKE_MAX cycles
+  // of the last beat, or at any time with an error
+  logic [WAIT_W-1:0] cmd_wait_r = '0;
+  logic [WAIT_W-1:0] data_wait_r = '0;
+  logic [WAIT_W-1:0] done_wait_r = '0;
+  logic stream_open_r;
+  logic data_done_r;
+
+  assign dec_cmd_ready = i_cmd_ready || cmd_wait_r == WAIT_W'(HANDSHAKE_MAX);
+  assign dec_ready = i_dec_ready || data_wait_r == WAIT_W'(HANDSHAKE_MAX);
+  assign dec_err = i_write_error;
+  assign dec_done = stream_open_r &&
+      (i_write_error || (data_done_r && (i_write_finish || done_wait_r == WAIT_W'(HANDSHAKE_MAX))));
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      stream_open_r <= 1'b0;
+      data_done_r   <= 1'b0;
+    end else begin
+      if (dec_cmd_valid && dec_cmd_ready) begin
+        stream_open_r <= 1'b1;
+      end else if (dec_done) begin
+        stream_open_r <= 1'b0;
+      end
+      if (dec_done) begin
+        data_done_r <= 1'b0;
+      end else if (dec_valid && dec_ready && stop_out_last) begin
+        data_done_r <= 1'b1;
+      end
+    end
+    cmd_wait_r  <= (dec_cmd_valid && !dec_cmd_ready) ? cmd_wait_r + 1'b1 : '0;
+    data_wait_r <= (dec_valid && !dec_ready) ? data_wait_r + 1'b1 : '0;
+    done_wait_r <= (stream_open_r && data_done_r && !dec_done) ? done_wait_r + 1'b1 : '0;
+  end
+
+  // ---------------------------------------------------------------
+  // OWNERS
+  // Each owner is read from the registers of the stage that uses the buffer or set
+  localparam int unsigned HARD_OWNERS = 6;
+
+  logic load_owns;
+  logic decode_owns;
+  logic reads_in_flight;
+  logic [1:0][HARD_OWNERS-1:0] hard_owner;
+
+  assign load_owns = u_sched.u_load.state_r inside {3'd2, 3'd3} || load_running_r;
+  assign decode_owns = u_sched.u_decode.state_r != '0;
+  assign reads_in_flight = llr_rd_valid || (llr_return != '0);
+
+  for (genvar b = 0; b < 2; b++) begin : g_hard
+    // running half-iteration
+    assign hard_owner[b][0] = u_sched.u_decode.state_r inside {3'd3, 3'd4} &&
+        u_sched.u_decode.buf_r == 1'(b);
+    // sweep queue
+    assign hard_owner[b][1] = u_stop.queue_valid_r[0] && u_stop.queue_r[0].buffer == 1'(b);
+    assign hard_owner[b][2] = u_stop.queue_valid_r[1] && u_stop.queue_r[1].buffer == 1'(b);
+    // stopping verdict on its way to the job's result
+    assign hard_owner[b][3] = decode_owns && u_sched.u_decode.verdict_valid_r &&
+        u_sched.u_decode.verdict_stop_r != STOP_NONE && !u_sched.u_decode.result_has_buf_r &&
+        u_sched.u_decode.verdict_buf_r == 1'(b);
+    // output buffer of the decoded job
+    assign hard_owner[b][4] = decode_owns && u_sched.u_decode.result_has_buf_r &&
+        u_sched.u_decode.result_buf_r == 1'(b);
+    // decoded-bit read-out
+    assign hard_owner[b][5] = u_sched.u_output.state_r == 2'd1 &&
+        u_sched.u_output.read_pending_r && u_sched.u_output.job_r.hd_buf == 1'(b);
+  end
+
+  // ---------------------------------------------------------------
+  // OWNERS SEEN FROM THE PORTS
+  // The same bookkeeping as the assertion section of stn_sched: the running half-iteration,
+  // the half-iterations waiting for a verdict, and the buffer claimed by a stopping verdict
+  // until its read-out ends
+  logic [1:0] port_sweep_valid_r;
+  logic [1:0] port_sweep_buf_r;
+  logic [1:0] port_claimed_r;
+  logic port_verdict_stops;
+  logic [1:0][2:0] port_owner;
+
+  assign port_verdict_stops = stop_verdict_valid && (stop_verdict_stop != STOP_NONE);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      port_sweep_valid_r <= '0;
+      port_claimed_r     <= '0;
+    end else begin
+      if (port_verdict_stops) begin
+        port_sweep_valid_r <= '0;
+      end else begin
+        if (stop_verdict_valid) begin
+          port_sweep_valid_r  <= {1'b0, port_sweep_valid_r[1]};
+          port_sweep_buf_r[0] <= port_sweep_buf_r[1];
+        end
+        if (stop_hi_done) begin
+          if (stop_verdict_valid ? !port_sweep_valid_r[1] : !port_sweep_valid_r[0]) begin
+            port_sweep_valid_r[0] <= 1'b1;
+            port_sweep_buf_r[0]   <= stop_hi_buf;
+          end else begin
+            port_sweep_valid_r[1] <= 1'b1;
+            port_sweep_buf_r[1]   <= stop_hi_buf;
+          end
+        end
+      end
+      if (port_verdict_stops) begin
+        port_claimed_r[stop_verdict_buf] <= 1'b1;
+      end
+      if (stop_out_done) begin
+        port_claimed_r[stop_out_buf] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_port_owner
+    assign port_owner[b][0] = siso_clk_en[0] && (stop_hd_buf == 1'(b));
+    assign port_owner[b][1] = (port_sweep_valid_r[0] && port_sweep_buf_r[0] == 1'(b)) ||
+        (port_sweep_valid_r[1] && port_sweep_buf_r[1] == 1'(b));
+    assign port_owner[b][2] = port_claimed_r[b];
+  end
+
+  // ---------------------------------------------------------------
+  // INVARIANTS
+  // The owners above agree with the buffer states of stn_stop and with the reads the memory
+  // still has to return, which makes the proof inductive
+  localparam logic [1:0] BUF_FREE = 2'd0;
+  localparam logic [1:0] BUF_WRITE = 2'd1;
+  localparam logic [1:0] BUF_SWEEP = 2'd2;
+  localparam logic [1:0] BUF_OUTPUT = 2'd3;
+
+  logic stopping_verdict;
+
+  assign stopping_verdict = u_sched.u_decode.verdict_valid_r &&
+      u_sched.u_decode.verdict_stop_r != STOP_NONE;
+
+  always_ff @(posedge i_clk) begin
+    if (rst_n && CHECK_LLR) begin
+      if (u_sched.u_load.state_r inside {3'd2, 3'd3}) begin
+        assert (llr_load_set != llr_dec_set);
+      end
+      if (load_running_r || u_sched.u_load.start_r) begin
+        assert (u_sched.u_load.state_r == 3'd2);
+      end
+      assert (int'(u_sched.u_decode.inflight_r) == int'(llr_return[0]) + int'(llr_return[1]));
+      if (llr_return != '0) begin
+        assert (u_sched.u_decode.state_r inside {3'd4, 3'd6});
+      end
+    end
+
+    // The permutation check runs only for the job in its check state
+    if (rst_n && (u_sched.u_dispatch.u_qpp_check.busy_r || u_sched.u_dispatch.u_qpp_check.done_r))
+    begin
+      assert (u_sched.u_dispatch.state_r == 3'd3);
+    end
+
+    if (rst_n && CHECK_HARD) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        assert ((u_stop.buf_state_r[b] == BUF_WRITE) == hard_owner[b][0]);
+        assert ((u_stop.buf_state_r[b] == BUF_SWEEP) == (hard_owner[b][1] || hard_owner[b][2]));
+        assert ((u_stop.buf_state_r[b] == BUF_OUTPUT) ==
+                (hard_owner[b][3] || hard_owner[b][4] || hard_owner[b][5]));
+      end
+      if (u_sched.u_decode.live_r || u_sched.u_decode.wr_valid_r) begin
+        assert (u_sched.u_decode.state_r == 3'd4);
+      end
+      if (u_stop.queue_valid_r[1]) begin
+        assert (u_stop.queue_valid_r[0]);
+      end
+      assert (port_sweep_valid_r == u_stop.queue_valid_r);
+      for (int unsigned i = 0; i < 2; i++) begin
+        if (port_sweep_valid_r[i]) begin
+          assert (port_sweep_buf_r[i] == u_stop.queue_r[i].buffer);
+        end
+      end
+      for (int unsigned b = 0; b < 2; b++) begin
+        assert (port_claimed_r[b] == (hard_owner[b][3] || hard_owner[b][4] || hard_owner[b][5]));
+        assert (port_owner[b][0] == hard_owner[b][0]);
+      end
+      if (u_stop.sweep_active_r) begin
+        assert (u_stop.queue_valid_r[0]);
+      end
+
+      // Half-iterations waiting for a verdict, counted by both units
+      if (stopping_verdict) begin
+        assert (u_stop.queue_valid_r == '0);
+      end else begin
+        assert (int'(u_sched.u_decode.pending_r) ==
+                $countones(u_stop.queue_valid_r) + int'(u_sched.u_decode.verdict_valid_r));
+      end
+      if (decode_owns && u_sched.u_decode.result_has_buf_r) begin
+        assert (u_stop.queue_valid_r == '0 && !stopping_verdict);
+        assert (u_sched.u_decode.state_r inside {3'd6, 3'd7});
+      end
+      if (u_stop.queue_valid_r != '0) begin
+        assert (u_sched.u_decode.state_r inside {3'd2, 3'd3, 3'd4, 3'd5, 3'd6});
+      end
+      if (u_stop.out_active_r) begin
+        assert (u_sched.u_output.state_r == 2'd1 && u_sched.u_output.read_pending_r);
+      end
+
+      // Readers of stn_stop work only for an active sweep or read-out
+      assert (u_stop.sweep_active_r == (u_stop.u_crc.active_r || u_stop.u_crc.done_r));
+      assert (u_stop.u_sweep_reader.busy_r == u_stop.u_crc.active_r);
+      assert (u_stop.out_active_r == (u_stop.u_out_reader.busy_r || u_stop.u_packer.beat_valid_r));
+      if (u_stop.u_packer.beat_valid_r) begin
+        assert (u_stop.u_packer.beat_last_r == !u_stop.u_out_reader.busy_r);
+      end
+      if (u_sched.u_output.state_r == 2'd1 && u_sched.u_output.read_pending_r &&
+          !u_sched.u_output.start_r) begin
+        assert (u_stop.out_active_r && u_stop.out_buf_r == u_sched.u_output.job_r.hd_buf);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // PROPERTIES
+  always_ff @(posedge i_clk) begin
+    if (rst_n && CHECK_LLR) begin
+      // The set being loaded is never the set of the job in the decode stage
+      assert (!(load_owns && decode_owns && llr_load_set == llr_dec_set));
+      assert (!reads_in_flight || decode_owns);
+    end
+
+    // Cases the proofs must reach
+    if (rst_n && COVER) begin
+      cover (load_running_r && decode_owns && u_sched.u_decode.state_r == 3'd4);
+      cover (hard_owner[0][0] && hard_owner[1][5]);
+      cover (hard_owner[1][0] && hard_owner[0][1]);
+      cover (u_stop.queue_valid_r == 2'b11);
+      cover (stop_verdict_valid && stop_verdict_stop != STOP_NONE && stop_hi_done);
+      cover (u_sched.u_decode.abort && hard_owner[stop_abort_buf][0]);
+      cover (u_sched.u_output.state_r == 2'd1 && u_sched.u_output.job_r.status != STATUS_OK &&
+             u_sched.u_output.read_pending_r);
+    end
+
+    if (rst_n && CHECK_HARD) begin
+      // One owner per hard-decision buffer
+      for (int unsigned b = 0; b < 2; b++) begin
+        assert ($countones(hard_owner[b]) <= 1);
+      end
+
+      // The same rule seen from the ports, as stn_sched asserts it in simulation
+      for (int unsigned b = 0; b < 2; b++) begin
+        assert ($countones(port_owner[b]) <= 1);
+        assert (!(port_sweep_valid_r == 2'b11 && port_sweep_buf_r[0] == port_sweep_buf_r[1]));
+        if (stop_buf_free[b]) begin
+          assert (port_owner[b] == '0);
+        end
+      end
+      if (stop_hd_valid) begin
+        assert (siso_clk_en[0]);
+      end
+
+      // Writes come from the owning half-iteration, and the readers read their own buffers
+      if (stop_hd_valid) begin
+        assert (hard_owner[stop_hd_buf][0]);
+      end
+      if (u_stop.sweep_active_r) begin
+        assert (hard_owner[u_stop.sweep_buf_r][1]);
+      end
+      if (u_stop.out_active_r) begin
+        assert (hard_owner[u_stop.out_buf_r][5]);
+      end
+    end
+  end
+
+endmodule
