@@ -1,0 +1,265 @@
+Formal proofs
+=============
+
+SymbiYosys proves at small sizes the properties that simulation reaches least
+easily. Each unit keeps its own harness under ``dv/formal/<name>/``, and each
+proof is written twice: as an immediate assertion in the harness, which Yosys
+reads through ``read_slang``, and as a concurrent assertion at the end of an
+RTL module, which is on in every Verilator test that compiles that module.
+
+``make formal`` runs ``formal-qpp``, ``formal-dma``, ``formal-esd``,
+``formal-order`` and ``formal-own``. It fails when ``sby`` is missing, when one
+of these targets is missing or fails, or when any task that it ran does not
+end in PASS, so a counterexample, an UNKNOWN, an error, a time-out or an
+unfinished bounded run all fail it. The check reads the ``status`` file of
+every SymbiYosys work folder written during the run, and at least one task per
+target must have passed. ``FORMAL_TARGETS`` selects a subset, and
+``FORMAL_TIMEOUT`` (900 s) limits each of the two targets below.
+
+Job order
+---------
+
+``make formal-order`` runs ``dv/formal/order/order.sby``. The harness
+``stn_order_formal`` holds ``stn_csr`` with four ring slots (``SLOTS = 4``) and
+``stn_sched`` with its dispatch, load, encode and output stages and its report
+register. Only the decode stage is replaced, by a free stage with the ports
+of ``stn_sched_decode``. Four slots keep the proof small. The ring rules
+and the slot state of ``stn_csr`` work the same at every size, and four jobs
+can be in flight at once, one each in dispatch, load, decode and output.
+
+Environment
+~~~~~~~~~~~
+
+* The host drives all three AXI4-Lite channels. Each channel holds its
+  request until the handshake and then takes any address, data and strobe, so
+  every register, descriptor and completion access can occur in any order.
+* Reset is asserted in cycle 0 only.
+* The ring RAM and the completion lanes return arbitrary data, so every
+  descriptor field is free. The range checks of dispatch (``param_ok`` and
+  ``enc_param_ok``), the load estimate and the old value of a register write
+  are cut points, so any job can pass or fail dispatch and any load start time
+  is possible.
+* ``stn_qpp_check`` answers 2 to 12 cycles after its start with either
+  verdict. The unit itself answers after 12.
+* Rate recovery ends 1 to 4 cycles after its start pulse with ``STATUS_OK``
+  or any of its three AXI errors. The encoder does the same with its two.
+* The decode stage keeps a job 1 to 4 cycles, with free busy flag and cycles
+  left, and hands it on with ``STATUS_OK`` and an output buffer or with
+  ``STATUS_COLLISION``.
+* The decoded-bit read-out gives one or two beats, each within 2 cycles and
+  held until taken. The write stream takes its command and each beat within 2
+  cycles, and ends within 2 cycles of the last beat, or at any time with an
+  error.
+* The access counters are replaced by zeros.
+
+The harness follows every job from its descriptor handshake by ring index,
+with bit 0 of its tag, its interrupt bit and its kind, so that two jobs can
+always be told apart.
+
+Properties
+~~~~~~~~~~
+
+=============================== ============================================= ===============================
+property                        harness assertion                             concurrent assertion in the RTL
+=============================== ============================================= ===============================
+dispatch in ring order          each handshake takes the next ring index, in  ``stn_sched.a_dispatch_once``
+                                a slot with no unposted job
+one report per job              a report names a running job                  ``stn_sched.a_report_once``,
+                                                                              ``stn_csr.a_report_once``
+report of that job              tag bit, interrupt bit and kind of the report ``stn_sched.a_report_of_job``,
+                                match the job of its slot                     ``a_report_of_kind``
+posting in ring order           ``CQ_PI`` passes only a reported slot         ``stn_csr.a_post_in_order``
+halt                            only the newest job halts, nothing is taken   ``stn_sched.a_halt_newest``,
+                                in its cycle or until ``RESUME``              ``a_no_accept_with_halt``,
+                                                                              ``stn_csr.a_offer_not_halted``
+progress of the oldest job      posted within 58 cycles of becoming the       ``stn_csr.a_head_progress``
+                                oldest unposted job
+progress of every job           posted within 4 x 58 = 232 cycles of its      follows from ``a_head_progress``
+                                dispatch
+=============================== ============================================= ===============================
+
+The 58 cycles are the sum of the longest stays of the oldest job in each
+stage on the decode path: 16 in dispatch (the check answers in 12), 10 in
+load, 6 in decode, 20 in output (two beats with their waits and the end of
+the stream), 4 in the report register and 2 until ``CQ_PI`` moves. An encode
+job stays at most 12 cycles in its stage, including up to three reports of
+younger jobs that win the report arbitration. A decode job at the head is
+never delayed by a younger one, because the stages ahead of it are empty.
+A new job has at most three jobs ahead of it, each posted within 58 cycles of
+becoming the oldest, which gives the 232 cycles.
+
+In simulation the units behind the stages take up to about 30,000 cycles for
+a K = 6,144 job at eight iterations, so ``a_head_progress`` uses a bound of
+2^18 - 1 cycles. It fires on a lost or stuck job, not on a slow memory.
+
+Tasks
+~~~~~
+
+All three proofs are by induction with smtbmc and yices. The harness also
+asserts the invariants that make the step inductive: each running job sits in
+exactly one stage, with its own fields, older jobs sit further down the
+pipeline, the slot states of ``stn_csr`` match the shadow, a job that can
+still halt dispatch is the newest, and the free units run only for the stage
+that started them, within their bounds.
+
+========= ============================================== ========== ===================
+task      assertions                                     induction  result
+========= ============================================== ========== ===================
+``order`` order, report, posting and halt rules          depth 6    PASS
+``head``  stay of the oldest job in each stage, and the  depth 24   PASS
+          58-cycle bound
+``age``   232-cycle bound of every job, with the         depth 4    PASS
+          58-cycle bound of ``head`` assumed
+``cover`` reachability, bounded at 40 cycles             --         all 7 reached
+========= ============================================== ========== ===================
+
+The ``head`` depth exceeds the longest stay (20 cycles), so a state in which
+the oldest job has stayed longer than its stage allows can only be entered
+from a state that the induction has already excluded. The ``cover`` task
+reaches the report of a job refused at dispatch (step 23), a halting report
+(23), an LLR read error (30), ``RESUME`` followed by a dispatch (34), a
+collision status (35), an encode job reported while an older decode job runs
+(35) and a decoded-bit write error (37). A full ring needs four descriptor
+fetches of 15 cycles and was reached at step 65 in a trial run, which took
+six minutes, so it is left out of the task. The induction covers it.
+
+Exclusive ownership
+-------------------
+
+``make formal-own`` runs ``dv/formal/own/own.sby``. The harness
+``stn_own_formal`` holds the whole ``stn_sched``, including the real decode
+stage, and ``stn_stop`` with its buffer states and sweep queue.
+
+Environment
+~~~~~~~~~~~
+
+* Descriptors of any content arrive at the dispatch port and are held until
+  taken. The range checks, the load estimate and the decode stage's cycles
+  left are cut points.
+* ``stn_qpp_check``, rate recovery, the encoder, the decoded-bit stream and the
+  access counters are free as in the order harness.
+* The QPP setup ends at any time after its pulse, and a bank collision may be
+  flagged in any cycle.
+* LLR reads return after two cycles. A write may wait in the holding register,
+  and the overflow flag may rise in any cycle while it is full.
+* The four engines give their W outputs in lockstep at any pace, then one done
+  pulse, and stop on an abort.
+* The buffer RAMs of ``stn_stop`` return arbitrary data and assert the
+  single-port rule. Its two readers, the CRC unit and the packer are replaced
+  by free models with the same ports: a reader is busy from its start until
+  its last chunk is taken, the CRC unit is done one cycle after that with any
+  verdict, and the packer makes one beat of each chunk.
+
+Properties
+~~~~~~~~~~
+
+================================= ============================================ ================================
+property                          harness assertion                            concurrent assertion in the RTL
+================================= ============================================ ================================
+a set is never reloaded while     the set of a load that runs or has ended is  ``stn_sched.a_load_set_apart``
+the decode stage holds it         never the set of the decode stage
+reads only for the decode job     LLR reads in flight only while the decode    ``stn_sched_decode.a_reads_of_job``
+                                  stage runs or drains its job
+one owner per hard-decision       running half-iteration, sweep queue entries, ``stn_sched.a_hard_one_owner``,
+buffer                            stopping verdict in flight, decoded job's    ``a_hard_free_unowned``,
+                                  result and read-out: at most one per buffer  ``a_hard_write_owned``
+writes and reads by the owner     hard-decision writes come from the running   ``stn_stop.a_write_owner``,
+                                  half-iteration, the sweep and the read-out   ``a_readers_apart``
+                                  read their own buffers
+================================= ============================================ ================================
+
+The owners are read from the stages that use the buffers, not from the
+buffer states of ``stn_stop``, and the harness checks that the two agree.
+``stn_sched`` cannot see the sweep queue of ``stn_stop``, so its assertions
+keep the same owners from the stopping-unit ports: a finished half-iteration
+joins the queue, a verdict takes it off, a stopping verdict empties the queue
+and claims its buffer for the output stage until the read-out ends. The
+harness keeps that port view as well and proves the same three assertions on
+it.
+
+Tasks
+~~~~~
+
+========= ============================================== ========== ===================
+task      assertions                                     induction  result
+========= ============================================== ========== ===================
+``own``   both set rules and all buffer rules            depth 8    PASS
+``cover`` reachability, bounded at 60 cycles             --         all 7 reached
+========= ============================================== ========== ===================
+
+The ``cover`` task reaches a load running under a half-iteration, each buffer
+owned by a half-iteration while the other is read out or queued for its
+sweep, a full sweep queue, a stopping verdict that drops a half-iteration
+finished in the same cycle, an abort, and the read-out of a job that ended
+with an error.
+
+Summary
+-------
+
+The rows of the other units are taken from their notes (QPP interleaver,
+section "Verification", early state decision, section "Formal proof", and
+DMA), which give their results.
+
+============ =========== ============================================ ========== ==========
+target       task        checks                                       method     result
+============ =========== ============================================ ========== ==========
+formal-qpp   k40         permutation and distinct banks, K = 40,      BMC 135    QPP note
+                         (3, 10)
+formal-qpp   k48         the same at K = 48, (7, 12)                  BMC 137    QPP note
+formal-qpp   k40_any     any pair accepted by the check, K = 40       BMC 135    QPP note
+formal-esd   decide_bmc  decisions, reachability, memory strobes,     BMC 44     ESD note
+                         W = 10
+formal-esd   vector_bmc  vector written to the alpha array            BMC 44     ESD note
+formal-esd   record_bmc  stage record and decided bits                BMC 44     ESD note
+formal-esd   cover       a later pass next to an earlier decision     cover 40   ESD note
+formal-dma   --          the DMA note lists no formal task yet        --         DMA note
+formal-order order       job order, reports, posting, halt            k-ind. 6   PASS
+formal-order head        progress of the oldest job, 58 cycles        k-ind. 24  PASS
+formal-order age         progress of every job, 232 cycles            k-ind. 4   PASS
+formal-order cover       error, halt and encode cases                 cover 40   PASS
+formal-own   own         LLR sets and hard-decision buffers           k-ind. 8   PASS
+formal-own   cover       loads under a decode, aborts, drops          cover 60   PASS
+============ =========== ============================================ ========== ==========
+
+Run times
+~~~~~~~~~
+
+We measured the times below with ``make formal-order`` and
+``make formal-own`` on a shared 8-core machine with a load average near 40.
+The wall-clock time of each target is what CI waits for, and the process time
+is the solver time that SymbiYosys reports, which is closer to what a free
+machine needs.
+
+============ ========= ========== =============
+target       task      wall clock process time
+============ ========= ========== =============
+formal-order order     2 min 25 s 45 s
+formal-order head      2 min 11 s 41 s
+formal-order age       2 min 40 s 1 min 31 s
+formal-order cover     2 min 37 s 1 min 27 s
+formal-order (target)  2 min 43 s
+formal-own   own       18 s       7 s
+formal-own   cover     51 s       35 s
+formal-own   (target)  52 s
+============ ========= ========== =============
+
+The tasks of a target run in parallel. The run times of the other targets are
+in their notes.
+
+Limits
+------
+
+* The order proof uses four ring slots and the ownership proof any K, with
+  the free units above. The decode stage of the order harness and the readers
+  of ``stn_stop`` in the ownership harness are not the RTL, so their own
+  behaviour is covered by the unit and top-level tests only.
+* The progress bounds hold for the bounds of the free units. In the product
+  they scale with the time of the real units, which the tests measure.
+* Reset is asserted only in the first cycle of each harness. A reset in
+  mid-operation clears every register these proofs use and is left to the
+  reset tests.
+* The cut points and free RAM data only widen the behaviour, so a property
+  proved here also holds for the real logic behind them.
+* ``read_slang`` keeps an ``anyseq`` attribute on a declaration but makes no
+  free value of it, so both scripts run ``setundef -undriven -anyseq`` before
+  ``prep``. Without it, the undriven nets were folded to constants.
