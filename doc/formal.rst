@@ -48,10 +48,10 @@ Environment
 * The decode stage keeps a job 1 to 4 cycles, with free busy flag and cycles
   left, and hands it on with ``STATUS_OK`` and an output buffer or with
   ``STATUS_COLLISION``.
-* The decoded-bit read-out gives one or two beats, each within 2 cycles and
-  held until taken. The write stream takes its command and each beat within 2
-  cycles, and ends within 2 cycles of the last beat, or at any time with an
-  error.
+* The decoded-bit read-out gives one or two beats, each after at most two
+  idle cycles and held until taken. The write stream waits at most two cycles
+  before it takes its command or a beat, and ends at most three cycles after
+  the last beat, or at any time with an error.
 * The access counters are replaced by zeros.
 
 The harness follows every job from its descriptor handshake by ring index,
