@@ -60,8 +60,8 @@ are on in every test were checked by those same runs.
      - ``esd_high_snr`` (top level), the reachability assertions of
        ``stn_esd`` and of the bound property checker, on in every test,
        ``make formal-esd``
-     - passed: ``esd_high_snr``, ``make test-esd``, ``make test-siso``.
-       ``make formal-esd`` was not run for this table
+     - passed: ``esd_high_snr``, ``make test-esd``, ``make test-siso``, and
+       ``make formal-esd`` (k-induction at W = 10 and 20, every task PASS)
    * - DR4
      - Received decided bits used to prune branches contradict states the
        receiver decided earlier, also across a segment boundary at K = 40.
@@ -70,8 +70,8 @@ are on in every test were checked by those same runs.
        their flag, but never prune or mask.
      - ``esd_k40`` and ``esd_conflict`` (top level), ``esd_disagree`` of
        ``test-model``, ``make formal-esd`` across a segment boundary
-     - passed: ``esd_k40`` (12 jobs), ``esd_conflict``, ``make test-model``.
-       ``make formal-esd`` was not run for this table
+     - passed: ``esd_k40`` (12 jobs), ``esd_conflict``, ``make test-model``,
+       and ``make formal-esd``
    * - DR5
      - Two jobs combine into one soft buffer. A write error in the first
        leaves the buffer partly updated and the second combines with it.
@@ -92,7 +92,8 @@ are on in every test were checked by those same runs.
      - ``test-qpp`` (every K, invalid pairs), ``param_errors`` (top level),
        ``formal-qpp``
      - passed: ``make test-qpp`` (345 valid and 1,327 invalid pairs),
-       ``param_errors``. ``make formal-qpp`` was not run for this table
+       ``param_errors``, and ``make formal-qpp`` (K = 40, 48, 56 and 64 with
+       their pairs and with every pair the check accepts, eight tasks PASS)
    * - DR7
      - The state-metric memory would map to a single-port macro, but it is
        written and read in the same cycle. The decided-state memory sees a
@@ -120,16 +121,16 @@ are on in every test were checked by those same runs.
        decision settings save nothing at the 1% frame-error-rate point.
      - high
      - Decisions take effect in the pass that makes them. Start iteration and
-       threshold are studied in the bit-exact model before the RTL. The study
-       and two redesigns of the gating reach at most 2.6% without losing
-       frames, so the 15% target is listed as missed.
+       threshold are studied in the bit-exact model before the RTL. The
+       threshold that loses no frame in any stop mode (T = 80) saves 0.1% to
+       8% by stop mode, so the 15% target is listed as missed.
      - ``make esd-study``, ``make energy`` (accuracy note, sections "Early
        state decision" and "Energy run")
      - run, target missed: ``make energy`` checked all 96 jobs of both runs
        against the model and then failed its own 15% check with a saving of
-       2.9%, a listed known issue. ``make esd-study`` did not finish in the
-       time given to this table, and its figures are those of the accuracy
-       note
+       0.08% at T = 80 (2.9% at T = 50), a listed known issue. ``make
+       esd-study`` ran every stop mode at the 1% point (accuracy note,
+       section "Saving under each stop rule")
    * - DR10
      - A job that fails before its first soft-buffer write (LLR read error,
        parameter error) lets the next job combine with a soft buffer that

@@ -256,8 +256,8 @@ stop, from -4.26 to -3.8 dB with the sign count of 3 alone, and at -4.26 dB
 with both rules.
 T = 80 with S = 4 lost none of the same frames in any stop mode. A threshold
 of 122 or more decides no stage. The measurements, their points and the
-savings of each stop mode are in the accuracy note (``accuracy.rst``), section
-"Frames lost to early state decision".
+savings of each stop mode are in the accuracy note, section "Frames lost to
+early state decision".
 
 Completion
 ----------

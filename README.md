@@ -22,6 +22,14 @@ manager. Encode jobs share the ring and run beside the decoder.
                                   +----- encode -- stn_enc (own stn_qpp) --+
 ```
 
+## Release
+
+This is release 0.9, and the `VERSION` register reads 0x00000009. Release 1.0
+waits for the unit layouts. `make pnr` has not finished on any unit of the
+final RTL, so no unit has passed it or has a miss after two attempts (see the
+known issues). Every feature is built, and no data corruption or hang is
+known.
+
 ## Features
 
 - 16-slot descriptor ring with ownership, in-order completion queue, one
@@ -39,8 +47,10 @@ manager. Encode jobs share the ring and run beside the decoder.
 - Early state decision in every engine: per-job threshold and start
   iteration, decided-state memory of 4-bit words per decoder read only where
   the job has decisions, a reachability check outside the forward
-  add-compare-select loop, forward-metric writes and reads skipped on decided
-  stages, and decided bits exchanged through the interleaver.
+  add-compare-select loop that also counts the known start state of the
+  block, forward-metric writes and reads skipped on decided stages, and
+  decided bits exchanged through the interleaver. Firmware settings by stop
+  mode are in `doc/interface.rst`, section "Early state decision settings".
 - QPP interleaver by recursive additions with conflict-free bank mapping,
   (f1, f2) checked at dispatch.
 - CRC stopping with a programmable polynomial of up to 24 bits, sign-stability
@@ -61,22 +71,44 @@ unit. The C register header is `sw/stn_regs.h`.
 ## Running the checks
 
 ```
-make -j8 lint test elab
+make -j8 lint test elab coverage formal mutants
 ```
 
-`lint` runs Verilator `-Wall` and slang on every file list, `test` runs the
-unit testbenches, the reference-model self-test, the top-level regression
-against the bit-exact model and the mutant runs, and `elab` reads the whole
-design into Yosys and fails on any latch, combinational loop, undriven or
-multiply driven net. CI runs the same through `.ci/run`. Verilator, slang
-and Yosys come with the machine image; `.ci/run` installs the Debian packages
-it needs. `make test` also reads the SG13G2 SRAM models for the RAM wrapper
-test, so `PDK_ROOT` must name the folder that holds `ihp-sg13g2`.
+- `lint` runs Verilator `-Wall` and slang on every file list, and fails on
+  any RTL file that `verible-verilog-format --verify` would change or cannot
+  parse.
+- `test` runs the unit testbenches, the reference-model self-test and the
+  top-level regression against the bit-exact model.
+- `elab` reads the whole design into Yosys and fails on any latch,
+  combinational loop, undriven or multiply driven net.
+- `coverage` merges the line coverage of the regression with that of the
+  unit tests rebuilt with coverage, reports lines and branches per unit, and
+  fails below 90% of either or on a required cover point without a hit
+  (`doc/coverage.rst`).
+- `formal` runs every SymbiYosys task (`formal-qpp`, `formal-dma`,
+  `formal-esd`, `formal-order`, `formal-own`) and fails unless each reports
+  PASS (`doc/formal.rst`).
+- `mutants` applies every row of the mutant table to a copy of the
+  repository and runs the row's unit test against it. It fails unless every
+  row is killed, proved equivalent with eqy, or one of at most two waived
+  rows (`doc/mutants.rst`).
+
+CI runs the same command through `.ci/run`. It installs make, g++, ccache and
+python3 with NumPy when they are missing, and fails when Verilator, slang,
+Yosys, SymbiYosys, eqy, Verible or one of the solvers yices, bitwuzla and
+boolector is missing. It needs no file in HOME. The checks need a full clone,
+because the mutant runner follows moved lines through the history.
+`PDK_ROOT` must name the folder that holds `ihp-sg13g2`, because `make test`
+reads the SG13G2 SRAM models for the RAM wrapper test. Verilator's C++
+objects are cached by ccache in `build/ccache`, and `make OBJCACHE=` builds
+without it. CI_TIME_LINE
 
 Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
-`make esd-study`, `make iter-study`, `make energy`, `make fer-model`,
-`make formal-qpp`, `make formal-esd`, `make synth`, `make timing`,
-`make timing-siso`, `make pnr-siso`, `make pnr`.
+`make esd-study`, `make esd-loss`, `make iter-study`, `make energy`,
+`make fer-model`, `make synth`, `make timing`, `make timing-siso`,
+`make pnr UNIT=<unit>` (one unit a run, `doc/implementation.rst`) and
+`make gls` (the netlist tests, about 12 minutes after `make synth`, which
+takes about 17 minutes).
 
 ## Measured results
 
@@ -91,55 +123,105 @@ Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 | HARQ retransmission load at K = 6,144 (E = 18,444, Ncb = 18,528) | 4,684 to 4,708 cycles | at most 4,800 | `make test-ratedm` |
 | encode job at K = 6,144, E = 18,444, first fetch to completion | 8,057 to 8,063 cycles | at most 26,000 | `make latency-enc` |
 | fixed-point log-MAP against floating-point log-MAP at 10% FER, K = 6,144, rate 1/3, six iterations | 0.172 dB | at most 0.2 dB | `make accuracy` |
-| the same with early state decision at its default (T = 50, S = 4) | 0.173 dB | at most 0.2 dB | `make accuracy` |
-| mean full iterations at the 1% FER point, CRC stopping, limit 8 | 5.86 (5.74 on the block) | at most 3 | `make accuracy`, `make energy` |
-| forward-metric accesses saved by early state decision at the 1% FER point | 2.9% | at least 15% | `make energy` |
-| decided-state memory accesses per bit at that point | 0.17 (0.66 forward-metric accesses saved) | | `make energy` |
+| the same with early state decision at T = 50, S = 4 | 0.173 dB | at most 0.2 dB | `make accuracy` |
+| frames lost to early state decision, -4.3 to -3.6 dB, no stop and CRC stop, T = 80 (T = 50) | 0 of 9,000 (18 of 8,000) | none | `make esd-study`, `make esd-loss` |
+| mean full iterations at the 1% FER point: CRC stop, CRC stop and sign count, sign count of 3 alone, no stop | 5.86 (5.74 on the block), 5.86, 8.00, 6 | at most 3 | `make accuracy`, `make energy`, `make esd-study` |
+| state-metric accesses saved by early state decision at the 1% FER point, T = 80: CRC stop, CRC stop and sign count, sign count alone, no stop | 0.08% on the block, 0.07%, 8.1%, 3.3% | at least 15% | `make energy`, `make esd-study` |
+| the same at T = 50, which loses frames | 2.8% on the block, 2.7%, 22.1%, 16.8% | at least 15% | `make energy`, `make esd-study` |
+| decided-state memory accesses per bit at that point, T = 80, in the same order | 0.005, 0.005, 0.55, 0.19 | | `make energy`, `make esd-study` |
+| line and branch coverage of the RTL | 99.7% and 99.5% | at least 90% | `make coverage` |
+| mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
 | forward ACS loop slack at the slow corner, before layout | 8.96 ns | at least 0 | `make timing` |
-| worst setup slack of the block at the slow corner, before layout | 4.20 ns | at least 0 | `make timing` |
-| one SISO engine routed, before early state decision: DRC violations, setup and hold slack slow/fast | 0, 5.53/0.005 ns, 9.39/0.049 ns | 0, at least 0 | `make pnr-siso` |
-| synthesized block: cells, flip-flops, SRAM macros, area | 372,041, 69,973, 96, 10.5 mm² | | `make synth` |
+| worst setup slack of the block at the slow corner, before layout | 4.22 ns | at least 0 | `make timing` |
+| synthesized block: cells, flip-flops, SRAM macros, area | 372,049, 69,972, 96, 10.5 mm² | | `make synth` |
+| netlist from X through reset, every control output known | pass | pass | `make gls` |
+| netlist replay of test `gls` (K = 40, a HARQ pair at K = 512, an encode job) against the model | pass, 3,678 bytes and 64 completion words | pass | `make gls` |
 
-Implementation details are in `doc/implementation.rst`, the accuracy method in
-`doc/accuracy.rst`, and the mutant table in `doc/mutants.rst`.
+The savings count forward-metric and boundary-metric accesses together
+(`doc/accuracy.rst`). The model rows of the stop modes other than the CRC
+stop come from `make esd-study` on 1,000 frames each at -4.26 dB (-4.06 dB
+without a stop). No stop configuration meets either energy target at a
+threshold that loses no frames, and the CRC stop with T = 80 comes furthest
+from them. Implementation details are in `doc/implementation.rst`, the
+accuracy method in `doc/accuracy.rst`, and the mutant table in
+`doc/mutants.rst`.
 
 ## Known issues
 
-- Early state decision saves 2.9% of the forward-metric accesses at the 1%
-  frame-error-rate point (`make energy`) against a target of at least 15%.
-  The model study and two redesigns of the gating (`doc/accuracy.rst`) found
-  no setting above 2.6% that keeps every frame. With CRC stopping, stages
-  become decidable only in the half-iteration where the block converges, and
-  lower thresholds lock in wrong decisions.
-- The mean number of full iterations at the 1% frame-error-rate point is
-  5.86 against a target of at most 3 (`make accuracy`). A floating-point
-  decoder with an ideal stop still needs 4.59 there (`make iter-study`), so
-  stopping alone cannot meet the target.
-- With early state decision on, six iterations and no stopping, the model
-  fails 14 of 1,500 frames at -4.0 dB where it fails 3 without it. Points
-  above -4.0 dB were not run, so the size of this floor is not known.
-- The coverage and formal CI targets are not built, although every unit now
-  runs at the top level. The QPP and early-state-decision proofs run outside
-  CI (`make formal-qpp`, `make formal-esd`).
-- `make formal-esd` is not a pass on the final `stn_esd`: the forward-vector
-  task passes at depth 44, but the decision and stage-record tasks found no
-  counterexample through step 42 and did not finish at depth 44
-  (`doc/esd.rst`). They passed at depths 44 and 32 on the version before the
-  decided-state used flags.
-- Engine 0 starts from the known state 0 with a floor of -128 on the other
-  states, and that start state is not a decided neighbour, so very strong
-  inputs could let stage 2 be decided in a state that state 0 cannot reach in
-  two steps. No test has shown it.
+- Early state decision at the setting that loses no frame (T = 80, S = 4)
+  saves 0.08% of state-metric accesses at the 1% FER point with the CRC stop
+  (`make energy`), 8.1% with the sign count of 3 alone and 3.3% with six
+  iterations and no stop (`make esd-study`), against a target of at least
+  15%. T = 50 saves 22% and 17% in the last two but loses frames, because a
+  decision rests on forward metrics alone and one wrong a-priori value can
+  pass a lower threshold (`doc/accuracy.rst`, section "Frames lost to early
+  state decision").
+- The mean number of full iterations at the 1% FER point is 5.86 with the
+  CRC stop, with or without the sign count, 8.00 with the sign count alone and
+  6 without a stop, against at most 3. A floating-point decoder with an ideal
+  stop still needs 4.59 there (`make iter-study`), so stopping alone cannot
+  meet the target.
+- The frame-loss study ran 250 to 1,750 frames per point (9,000 in all at
+  T = 80), fewer than the several thousand per upper point that a rate of
+  1e-3 needs, because the machine was shared.
+- The accuracy with early state decision has not been measured again at the
+  new default T = 80 (`make accuracy`). On the loss-study frames T = 80 fails
+  exactly the frames that the decoder without it fails.
+- The energy test of the testbench (`make energy`) runs the CRC stop only.
+  The other stop modes are measured in the model only.
+- Boundary-memory accesses at decided window boundaries are not skipped,
+  because the boundary vectors hold backward metrics that decisions do not
+  change, and skipping them would change decoded values (`doc/esd.rst`,
+  section "Boundary memory").
+- The early-state-decision proof (`make formal-esd`) covers one engine at
+  W = 10 and 20 by k-induction. Other W rest on simulation, and its
+  induction lemmas are formal-only.
+- DMA_KNOWN_LINE
+- `make formal-qpp` is a bounded proof at K = 40 to 64 only. The backward
+  window jumps used above K = 128, the first decoder, the wrap after the last
+  stage and the one-lane encoder form rest on `make test-qpp` and the
+  assertions in `stn_qpp`.
+- The job-order proof replaces the decode stage by a free model and uses four
+  ring slots, and the ownership proof replaces the readers, CRC unit and
+  packer of `stn_stop` by free models. Both take reset only in the first
+  cycle, so these parts rest on simulation (`doc/formal.rst`).
+- In simulation the progress of jobs is checked only by a 2^18-cycle watchdog
+  (`stn_csr.a_head_progress`). The bounds of 58 and 232 cycles are formal
+  results for the harness timing only.
+- `make coverage` does not measure the 29 if and case arms that leave an RTL
+  function by `return`, because Verilator 5.052 never counts them. They are
+  excluded with that reason in `dv/coverage/exclusions.txt`.
+- Seven reachable coverage points in `stn_sched` and `stn_stop` have no test
+  (`doc/coverage.rst`): report back-pressure in three places, a stop verdict
+  in `DEC_START`, the load margin at its maximum, a saturated access counter,
+  and a half-iteration ending with a full verdict queue.
+- No test exercises the run-time bank-collision and hold-overflow ending of a
+  decode job. Coverage excludes that arm because assertions rule it out.
+- The unit layouts of the final RTL have not finished (`make pnr
+  UNIT=<unit>`). PNR_KNOWN_STATUS
+- The first `stn_siso` layout stopped in global routing on an OpenROAD fault
+  (GRT-0183, heap underflow in the 3D maze router). `stn_siso` therefore
+  skips the repair after global routing (`SKIP_INCREMENTAL_REPAIR`).
+- After clock-tree synthesis, `stn_siso` had only 0.62 ns of setup slack, on
+  the path from `u_esd.stage_r` to the output `o_acc_decided_rd`. The figure
+  after routing is not known.
+- Before layout, 393 pins violate the maximum slew (`make timing`), all of
+  them SRAM macro inputs in `stn_llrmem` and in the engines' boundary-metric
+  macros. Whether any remain after routing is not known.
+- The netlist replay (`make gls`) starts its flops at 0. From X it fails at
+  cycle 410, where the 4-state cell models give X on `k0_sum_r[14]` of
+  `stn_ratedm`, a register without reset whose synthesized logic reads its
+  own value on two paths that cancel. The netlist test from X through reset
+  passes.
+- The netlist test replays the inputs that the class-based testbench gave the
+  RTL instead of running that testbench on the netlist, because a Verilator
+  build of the 372,049-cell netlist did not finish its front end in 43
+  minutes.
+- CI_KNOWN_LINE
 - Two mutants are waived with reasons (`dv/mutants/waivers.tsv`). The
   neighbour-beta held flag of `stn_siso` was removed as redundant, because
-  the engines run in lockstep; this rests on simulation and an assertion, not
+  the engines run in lockstep. This rests on simulation and an assertion, not
   on a proof.
-- The layout figures are from one SISO engine before early state decision
-  and the move of the state metrics to 64-word macros. The engine had only
-  0.005 ns of hold slack at the slow corner. `make pnr` on `stn_top` has not
-  been run, and the plain 64-word two-port macros have not been placed.
-- Before layout, 393 nets violate the maximum slew (`make timing`). The
-  layout flow buffers them, but this was not checked on the whole block.
 - The HARQ load budget of 4,800 cycles has about 2% slack, measured with a
   one-cycle memory model.
 - The DROPPED access counter depends on when the CRC verdict arrives, so the
