@@ -7,6 +7,8 @@ module stn_dma_formal
     parameter bit FULL_SIZE = 1'b0,  // product buffer sizes instead of RD_DEPTH and WR_DEPTH
     parameter int unsigned WR_DEPTH = 16,  // beats of every write buffer
     parameter int unsigned CMD_BYTES_MAX = 65535,  // largest command the clients give
+    parameter bit [RD_STREAMS-1:0] RD_LIVE = '1,  // read clients that give commands
+    parameter bit [WR_STREAMS-1:0] WR_LIVE = '1,  // write clients that give commands
     parameter bit [RD_STREAMS-1:0] CHECK_READS = '1,  // read streams checked
     parameter bit [WR_STREAMS-1:0] CHECK_WRITES = '1,  // write streams checked
     parameter bit CHECK_DATA = 1'b1,  // watched read beat compared by the checker
@@ -14,6 +16,7 @@ module stn_dma_formal
     parameter bit OUTSTANDING_LEMMAS = 1'b0,  // invariants for induction of the read count
     parameter bit [RD_STREAMS-1:0] READ_LEMMAS = '0,  // and per read stream
     parameter bit [WR_STREAMS-1:0] WRITE_LEMMAS = '0,  // and per write stream
+    parameter bit DATA_LEMMAS = 1'b0,  // where the watched read beat is held
     parameter bit COVERS = 1'b0
 ) (
     input logic i_clk,
@@ -158,9 +161,13 @@ module stn_dma_formal
   );
 
   // CLIENTS
-  // Commands of 1 to CMD_BYTES_MAX bytes at any address, everything else free
+  // Commands of 1 to CMD_BYTES_MAX bytes at any address, everything else free. A client that is
+  // not live never gives a command, so its stream stays idle.
   for (genvar r = 0; r < RD_STREAMS; r++) begin : g_rd_client
     always_comb begin
+      if (!RD_LIVE[r]) begin
+        assume (!i_rd_cmd_valid[r]);
+      end
       if (i_rd_cmd_valid[r]) begin
         assume (i_rd_cmd_bytes[r] != '0 && 32'(i_rd_cmd_bytes[r]) <= CMD_BYTES_MAX);
       end
@@ -169,6 +176,9 @@ module stn_dma_formal
 
   for (genvar w = 0; w < WR_STREAMS; w++) begin : g_wr_client
     always_comb begin
+      if (!WR_LIVE[w]) begin
+        assume (!i_wr_cmd_valid[w]);
+      end
       if (i_wr_cmd_valid[w]) begin
         assume (i_wr_cmd_bytes[w] != '0 && 32'(i_wr_cmd_bytes[w]) <= CMD_BYTES_MAX);
       end
@@ -380,6 +390,74 @@ module stn_dma_formal
                   u_dma.g_rd_stream[r].u_rd_stream.state_r != 2'd1);
         end
       end
+
+      // Watched beat
+      // The watched beat, once received, sits at its place in the delivery order: the output
+      // stage, the RAM read register, the RAM from the read address on, or the R register.
+      if (DATA_LEMMAS) begin : g_data
+        localparam int unsigned ADDR_W = $clog2(RD_DEPTH_ALL[r]);
+
+        logic [31:0] place;
+        logic [31:0] staged;
+        logic [31:0] in_ram;
+        logic [ADDR_W-1:0] ram_addr;
+        logic [AXI_DATA_W-1:0] held;
+
+        assign place = 32'(u_props.g_rd[r].watch_r) - 32'(u_props.g_rd[r].taken_r);
+        assign staged = 32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.staged_r);
+        assign in_ram = place - staged -
+            32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r);
+        assign ram_addr = ADDR_W'(32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_addr_r) +
+                                  in_ram);
+
+        always_comb begin
+          if (place < staged) begin
+            held = place == 0 ? u_dma.g_rd_stream[r].u_rd_stream.u_buffer.head_r :
+                u_dma.g_rd_stream[r].u_rd_stream.u_buffer.tail_r;
+          end else if (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r &&
+                       place == staged) begin
+            held = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.rdata_r;
+          end else if (in_ram < 32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.stored_r)) begin
+            held = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.memory[ram_addr];
+          end else begin
+            held = u_dma.r_data_r;
+          end
+        end
+
+        always_comb begin
+          if (rst_n_r) begin
+            assert (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.write_addr_r == ADDR_W'(
+                    32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_addr_r) +
+                    32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.stored_r)));
+          end
+          if (rst_n_r && u_props.g_rd[r].busy_r) begin
+            assert (u_props.g_rd[r].watch_seen_r ==
+                    (u_props.g_rd[r].received_r > u_props.g_rd[r].watch_r));
+            if (u_dma.g_rd_stream[r].u_rd_stream.state_r == 2'd1 &&
+                u_props.g_rd[r].watch_seen_r &&
+                u_props.g_rd[r].taken_r <= u_props.g_rd[r].watch_r) begin
+              assert (held[DATA_BITS-1:0] == u_props.g_rd[r].watch_data_r);
+            end
+          end
+        end
+      end
+    end else if (!RD_LIVE[r] && (OUTSTANDING_LEMMAS || READ_LEMMAS != '0)) begin : g_idle
+      always_comb begin
+        if (rst_n_r) begin
+          assert (u_dma.g_rd_stream[r].u_rd_stream.state_r == 2'd0);
+          assert (!u_dma.g_rd_stream[r].u_rd_stream.done_r);
+          assert (u_dma.g_rd_stream[r].u_rd_stream.credit_r ==
+                  u_dma.g_rd_stream[r].u_rd_stream.ALL_CREDITS);
+          assert (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.stored_r == '0);
+          assert (!u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r);
+          assert (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.staged_r == '0);
+          assert (g_rd_bursts[r].count_r == '0);
+          assert (g_rd_bursts[r].beat_r == '0);
+          assert (u_props.g_rd[r].bursts_r == '0);
+          assert (!(u_dma.ar_valid_r && (u_dma.ar_id_r == RD_STREAM_ID[r])));
+          assert (!(u_dma.r_valid_r && (u_dma.r_id_r == RD_STREAM_ID[r])));
+        end
+      end
     end
   end
 
@@ -417,6 +495,20 @@ module stn_dma_formal
       assign pending_aw_beats = pending_aw ? 32'(u_dma.aw_len_r) + 1 : 0;
 
       always_comb begin
+        if (rst_n_r && !WRITE_LEMMAS[w] && !WR_LIVE[w]) begin
+          assert (u_dma.g_wr_stream[w].u_wr_stream.state_r == 2'd0);
+          assert (!u_dma.g_wr_stream[w].u_wr_stream.done_r);
+          assert (u_dma.g_wr_stream[w].u_wr_stream.responses_r == '0);
+          assert (u_dma.g_wr_stream[w].u_wr_stream.queued_r == '0);
+          assert (u_dma.g_wr_stream[w].u_wr_stream.buffer_count == '0);
+          assert (u_dma.g_wr_stream[w].u_wr_stream.u_buffer.stored_r == '0);
+          assert (!u_dma.g_wr_stream[w].u_wr_stream.u_buffer.read_pending_r);
+          assert (u_dma.g_wr_stream[w].u_wr_stream.u_buffer.staged_r == '0);
+          assert (g_wr_bursts[w].owed_r == '0);
+          assert (u_props.g_wr[w].owed_r == '0);
+          assert (order_entries[w] == 0);
+          assert (!pending_aw && !pending_b);
+        end
         if (rst_n_r && WRITE_LEMMAS[w]) begin
           assert (u_dma.g_wr_stream[w].u_wr_stream.u_buffer.staged_r <= 2'd2);
           assert (!u_dma.g_wr_stream[w].u_wr_stream.u_buffer.read_pending_r ||
