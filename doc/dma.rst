@@ -301,9 +301,7 @@ puts ``stn_dma`` between free clients and a free AXI4 subordinate, in reset in
 cycle 0 and out of reset from then on.
 
 * Clients give commands of 1 to 65,535 bytes at any address, and every other
-  client input (ready, valid, write data, abort) is free in every cycle. A
-  client that a task leaves out of ``RD_LIVE`` or ``WR_LIVE`` gives no
-  command, so its stream stays idle.
+  client input (ready, valid, write data, abort) is free in every cycle.
 * ARREADY, AWREADY and WREADY are free. An R beat may carry any ID that has an
   accepted burst without its RLAST, follows the bursts of that ID in order
   with RLAST on the last beat of each, and carries any data and any of OKAY,
@@ -329,27 +327,19 @@ For the streams they are:
 * each command's progress counters against the checker's counts,
 * the W order queue against the write streams' claims,
 * the error and abort flags against the stream state,
-* for a stream that is not live, an idle state with all its credits, an empty
-  buffer and nothing of its ID on the bus,
 * for a read buffer, the write address equal to the read address plus the
   stored beats,
 * for the watched read beat, once received, its place in the delivery order:
   the output stage, the RAM read register, the RAM at the read address plus
   its offset, or the R register.
 
-Every stream has a task of its own, in which its properties are checked and
-one more stream of the same direction is live, so R beats, B responses and
-error responses of a second ID interleave with those of the checked stream.
-Read stream N is paired with read stream N+1 (stream 2 with stream 0), and
-the same holds for writes. The third stream and the other direction are
-idle. The two directions share no state, and a stream takes a beat or a
-response only by comparing its ID with its own constant, so a second live ID
-is the case that ownership and error isolation are about. The fairness of the
-arbiters is not claimed. These tasks give every stream a 16-beat buffer, the
-smallest legal depth. The watched read beat is compared in one data bit
-(``DATA_BITS`` is 1), because the design moves all 64 bits with the same
-enables and never looks at the data. The stream tasks use bitwuzla, which
-proved a single read stream in 31 s of CPU time where yices took 134 s.
+The tasks ``reads16`` and ``writes16`` check every stream of their
+direction with all three clients live. The fairness of the arbiters is not
+claimed. These tasks give every stream a 16-beat buffer, the smallest legal
+depth. The watched read beat is compared in one data bit (``DATA_BITS`` is 1), because
+the design moves all 64 bits with the same enables and never looks at the
+data. The stream tasks use bitwuzla, which proved a single read stream in
+31 s of CPU time where yices took 134 s.
 
 =============== ============================ ============ ============== ======
 task            properties                   engine       method         result
@@ -362,12 +352,11 @@ task            properties                   engine       method         result
                 error, a clean read and a
                 clean write of more than one
                 beat
-``reads0``,     every ``p_rd_`` property of  smtbmc       k-induction,   pass
-``reads1``,     read stream N, with          bitwuzla     2 steps
-``reads2``      ``p_rd_watched_beat``
-``writes0``,    every ``p_wr_`` property of  smtbmc       k-induction,   pass
-``writes1``,    write stream N               bitwuzla     2 steps
-``writes2``
+``reads16``     every ``p_rd_`` property     smtbmc       k-induction,   pass
+                with ``p_rd_watched_beat``,  bitwuzla     2 steps
+                16-beat buffers
+``writes16``    every ``p_wr_`` property,    smtbmc       k-induction,   pass
+                16-beat buffers              bitwuzla     2 steps
 ``reads``       every ``p_rd_`` property     smtbmc       k-induction,   not
                 except the watched beat, all bitwuzla     1 step         decided
                 streams live, product sizes
@@ -376,29 +365,31 @@ task            properties                   engine       method         result
                 sizes
 =============== ============================ ============ ============== ======
 
-``make formal-dma`` runs ``outstanding``, ``cover`` and the six stream tasks,
-and all eight pass. With two tasks at a time on a machine shared with other
-jobs (a load of about 35 on 8 cores), the target took 11.6 minutes of wall
-time and 657 s of CPU time in all. Run alone under the same load,
-``reads0`` took 66 s of CPU time. The cover points are all reached by
-step 10.
+``make formal-dma`` runs ``outstanding``, ``cover``, ``reads16`` and
+``writes16``, and all four pass. With two tasks at a time on a machine shared
+with other jobs (a load of 10 to 15 on 8 cores), the target took 2.3 minutes
+of wall time and 4.1 minutes of CPU time in all. Run on their own,
+``reads16`` took 140 s and ``writes16`` 100 s of CPU time. The cover points
+are all reached by step 10.
 
 The stream tasks leave these cases to simulation:
 
-* all three streams of one direction live at once, with three-way
-  arbitration and a third ID on R or B,
 * buffers deeper than 16 beats. By the split rule a read stream with a
   16-beat buffer has at most three bursts outstanding (a full one, a short
-  one at a 4 KB page end and the command's last), so in these tasks the limit
-  of eight never holds a grant back. Whether the eight-entry W order queue
-  fills in the write tasks was not checked.
+  one at a 4 KB page end and the command's last). In ``reads16`` the limit of
+  eight outstanding reads is therefore reached only when page-end and last
+  bursts of all three streams meet, while the product's 64-beat buffers reach
+  it in normal operation (the cover task shows it at the product sizes).
+  Whether the eight-entry W order queue fills in ``writes16`` was not
+  checked.
 * the 63 data bits that the watched beat does not compare.
 
 ``make formal-dma-streams`` runs ``reads`` and ``writes`` outside CI and
-fails. They prove every stream at once at the product sizes with the same
-invariants. ``reads`` ran 7.5 minutes with bitwuzla without a result (and 15
-minutes with yices before). ``writes`` was stopped after 4 minutes with
-bitwuzla. A pair task at the product sizes (read streams 0 and 1 with
-64-beat buffers) was stopped after 8 minutes without a result. The checker is
-bound into ``make test-dma`` and the top-level testbench, so these cases are
-checked there in simulation only.
+fails. They prove the same properties at the product sizes (read buffers of
+64, 64 and 16 beats, write buffers of 32, 16 and 16) with the same
+invariants, without the watched beat. ``reads`` ran 7.5 minutes with
+bitwuzla without a result (and 15 minutes with yices before), and ``writes``
+was stopped after 4 minutes with bitwuzla. A run of read streams 0 and 1
+alone with their 64-beat buffers and the watched beat was stopped after 8
+minutes without a result. The checker is bound into ``make test-dma`` and the
+top-level testbench, so these cases are checked there in simulation only.

@@ -5,9 +5,9 @@ DMA_TB += $(DMA_PROPS)
 $(DMA_SIM): $(DMA_PROPS)
 
 # Every task must end in PASS, so a counterexample, an error or a time-out fails the target.
-# formal-dma-streams holds the proofs of every stream at once, which do not decide yet, outside CI.
+# formal-dma-streams holds the proofs at the product buffer sizes, which do not decide yet, outside CI.
 DMA_FORMAL := $(BUILD)/dma_formal
-DMA_FORMAL_TASKS := outstanding cover reads0 reads1 reads2 writes0 writes1 writes2
+DMA_FORMAL_TASKS := outstanding cover reads16 writes16
 DMA_FORMAL_STREAM_TASKS := reads writes
 DMA_FORMAL_JOBS ?= 2
 

@@ -7,8 +7,6 @@ module stn_dma_formal
     parameter bit FULL_SIZE = 1'b0,  // product buffer sizes instead of RD_DEPTH and WR_DEPTH
     parameter int unsigned WR_DEPTH = 16,  // beats of every write buffer
     parameter int unsigned CMD_BYTES_MAX = 65535,  // largest command the clients give
-    parameter bit [RD_STREAMS-1:0] RD_LIVE = '1,  // read clients that give commands
-    parameter bit [WR_STREAMS-1:0] WR_LIVE = '1,  // write clients that give commands
     parameter bit [RD_STREAMS-1:0] CHECK_READS = '1,  // read streams checked
     parameter bit [WR_STREAMS-1:0] CHECK_WRITES = '1,  // write streams checked
     parameter bit CHECK_DATA = 1'b1,  // watched read beat compared by the checker
@@ -161,13 +159,9 @@ module stn_dma_formal
   );
 
   // CLIENTS
-  // Commands of 1 to CMD_BYTES_MAX bytes at any address, everything else free. A client that is
-  // not live never gives a command, so its stream stays idle.
+  // Commands of 1 to CMD_BYTES_MAX bytes at any address, everything else free
   for (genvar r = 0; r < RD_STREAMS; r++) begin : g_rd_client
     always_comb begin
-      if (!RD_LIVE[r]) begin
-        assume (!i_rd_cmd_valid[r]);
-      end
       if (i_rd_cmd_valid[r]) begin
         assume (i_rd_cmd_bytes[r] != '0 && 32'(i_rd_cmd_bytes[r]) <= CMD_BYTES_MAX);
       end
@@ -176,9 +170,6 @@ module stn_dma_formal
 
   for (genvar w = 0; w < WR_STREAMS; w++) begin : g_wr_client
     always_comb begin
-      if (!WR_LIVE[w]) begin
-        assume (!i_wr_cmd_valid[w]);
-      end
       if (i_wr_cmd_valid[w]) begin
         assume (i_wr_cmd_bytes[w] != '0 && 32'(i_wr_cmd_bytes[w]) <= CMD_BYTES_MAX);
       end
@@ -441,23 +432,6 @@ module stn_dma_formal
           end
         end
       end
-    end else if (!RD_LIVE[r] && (OUTSTANDING_LEMMAS || READ_LEMMAS != '0)) begin : g_idle
-      always_comb begin
-        if (rst_n_r) begin
-          assert (u_dma.g_rd_stream[r].u_rd_stream.state_r == 2'd0);
-          assert (!u_dma.g_rd_stream[r].u_rd_stream.done_r);
-          assert (u_dma.g_rd_stream[r].u_rd_stream.credit_r ==
-                  u_dma.g_rd_stream[r].u_rd_stream.ALL_CREDITS);
-          assert (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.stored_r == '0);
-          assert (!u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r);
-          assert (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.staged_r == '0);
-          assert (g_rd_bursts[r].count_r == '0);
-          assert (g_rd_bursts[r].beat_r == '0);
-          assert (u_props.g_rd[r].bursts_r == '0);
-          assert (!(u_dma.ar_valid_r && (u_dma.ar_id_r == RD_STREAM_ID[r])));
-          assert (!(u_dma.r_valid_r && (u_dma.r_id_r == RD_STREAM_ID[r])));
-        end
-      end
     end
   end
 
@@ -495,20 +469,6 @@ module stn_dma_formal
       assign pending_aw_beats = pending_aw ? 32'(u_dma.aw_len_r) + 1 : 0;
 
       always_comb begin
-        if (rst_n_r && !WRITE_LEMMAS[w] && !WR_LIVE[w]) begin
-          assert (u_dma.g_wr_stream[w].u_wr_stream.state_r == 2'd0);
-          assert (!u_dma.g_wr_stream[w].u_wr_stream.done_r);
-          assert (u_dma.g_wr_stream[w].u_wr_stream.responses_r == '0);
-          assert (u_dma.g_wr_stream[w].u_wr_stream.queued_r == '0);
-          assert (u_dma.g_wr_stream[w].u_wr_stream.buffer_count == '0);
-          assert (u_dma.g_wr_stream[w].u_wr_stream.u_buffer.stored_r == '0);
-          assert (!u_dma.g_wr_stream[w].u_wr_stream.u_buffer.read_pending_r);
-          assert (u_dma.g_wr_stream[w].u_wr_stream.u_buffer.staged_r == '0);
-          assert (g_wr_bursts[w].owed_r == '0);
-          assert (u_props.g_wr[w].owed_r == '0);
-          assert (order_entries[w] == 0);
-          assert (!pending_aw && !pending_b);
-        end
         if (rst_n_r && WRITE_LEMMAS[w]) begin
           assert (u_dma.g_wr_stream[w].u_wr_stream.u_buffer.staged_r <= 2'd2);
           assert (!u_dma.g_wr_stream[w].u_wr_stream.u_buffer.read_pending_r ||
