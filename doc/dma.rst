@@ -333,12 +333,13 @@ For the streams they are:
   the output stage, the RAM read register, the RAM at the read address plus
   its offset, or the R register.
 
-The tasks ``reads16`` and ``writes16`` check every stream of their
-direction with all three clients live. The fairness of the arbiters is not
-claimed. These tasks give every stream a 16-beat buffer, the smallest legal
-depth. The watched read beat is compared in one data bit (``DATA_BITS`` is 1), because
-the design moves all 64 bits with the same enables and never looks at the
-data. The stream tasks use bitwuzla, which proved a single read stream in
+The tasks ``reads16`` and ``writes`` check every stream of their direction
+with all three clients live. The fairness of the arbiters is not claimed.
+``writes`` runs with the product's buffer sizes. ``reads16`` gives every read
+stream a 16-beat buffer, the smallest legal depth, because the read proof at
+the product sizes does not decide. The watched read beat is compared in one
+data bit (``DATA_BITS`` is 1), because the design moves all 64 bits with the
+same enables and never looks at the data. The stream tasks use bitwuzla, which proved a single read stream in
 31 s of CPU time where yices took 134 s.
 
 =============== ============================ ============ ============== ======
@@ -355,41 +356,34 @@ task            properties                   engine       method         result
 ``reads16``     every ``p_rd_`` property     smtbmc       k-induction,   pass
                 with ``p_rd_watched_beat``,  bitwuzla     2 steps
                 16-beat buffers
-``writes16``    every ``p_wr_`` property,    smtbmc       k-induction,   pass
-                16-beat buffers              bitwuzla     2 steps
+``writes``      every ``p_wr_`` property,    smtbmc       k-induction,   pass
+                product sizes                bitwuzla     2 steps
 ``reads``       every ``p_rd_`` property     smtbmc       k-induction,   not
-                except the watched beat, all bitwuzla     1 step         decided
-                streams live, product sizes
-``writes``      every ``p_wr_`` property,    smtbmc       k-induction,   not
-                all streams live, product    bitwuzla     1 step         decided
-                sizes
+                except the watched beat,     bitwuzla     1 step         decided
+                product sizes
 =============== ============================ ============ ============== ======
 
 ``make formal-dma`` runs ``outstanding``, ``cover``, ``reads16`` and
-``writes16``, and all four pass. With two tasks at a time on a machine shared
-with other jobs (a load of 10 to 15 on 8 cores), the target took 2.3 minutes
-of wall time and 4.1 minutes of CPU time in all. Run on their own,
-``reads16`` took 140 s and ``writes16`` 100 s of CPU time. The cover points
-are all reached by step 10.
+``writes``, and all four pass. With two tasks at a time on a machine shared
+with other jobs (a load of about 10 on 8 cores), the target took 2.8 minutes
+of wall time and 5.1 minutes of CPU time in all. Run on its own, ``reads16``
+took 140 s and ``writes`` 142 s of CPU time. The cover points are all reached by step 10.
 
-The stream tasks leave these cases to simulation:
+The read task leaves these cases to simulation:
 
-* buffers deeper than 16 beats. By the split rule a read stream with a
+* read buffers deeper than 16 beats. By the split rule a read stream with a
   16-beat buffer has at most three bursts outstanding (a full one, a short
   one at a 4 KB page end and the command's last). In ``reads16`` the limit of
   eight outstanding reads is therefore reached only when page-end and last
   bursts of all three streams meet, while the product's 64-beat buffers reach
   it in normal operation (the cover task shows it at the product sizes).
-  Whether the eight-entry W order queue fills in ``writes16`` was not
-  checked.
 * the 63 data bits that the watched beat does not compare.
 
-``make formal-dma-streams`` runs ``reads`` and ``writes`` outside CI and
-fails. They prove the same properties at the product sizes (read buffers of
-64, 64 and 16 beats, write buffers of 32, 16 and 16) with the same
-invariants, without the watched beat. ``reads`` ran 7.5 minutes with
-bitwuzla without a result (and 15 minutes with yices before), and ``writes``
-was stopped after 4 minutes with bitwuzla. A run of read streams 0 and 1
-alone with their 64-beat buffers and the watched beat was stopped after 8
-minutes without a result. The checker is bound into ``make test-dma`` and the
-top-level testbench, so these cases are checked there in simulation only.
+``make formal-dma-streams`` runs ``reads`` outside CI and fails. It states
+the same read properties at the product sizes (read buffers of 64, 64 and 16
+beats) with the same invariants, without the watched beat. It ran 7.5
+minutes with bitwuzla without a result (and 15 minutes with yices before). A
+run of read streams 0 and 1 alone with their 64-beat buffers and the watched
+beat was stopped after 8 minutes without a result. The checker is bound into
+``make test-dma`` and the top-level testbench, so these cases are checked
+there in simulation only.

@@ -5,10 +5,10 @@ DMA_TB += $(DMA_PROPS)
 $(DMA_SIM): $(DMA_PROPS)
 
 # Every task must end in PASS, so a counterexample, an error or a time-out fails the target.
-# formal-dma-streams holds the proofs at the product buffer sizes, which do not decide yet, outside CI.
+# formal-dma-streams holds the read proof at the product buffer sizes, which does not decide yet, outside CI.
 DMA_FORMAL := $(BUILD)/dma_formal
-DMA_FORMAL_TASKS := outstanding cover reads16 writes16
-DMA_FORMAL_STREAM_TASKS := reads writes
+DMA_FORMAL_TASKS := outstanding cover reads16 writes
+DMA_FORMAL_STREAM_TASKS := reads
 DMA_FORMAL_JOBS ?= 2
 
 .PHONY: formal-dma formal-dma-streams

@@ -2,7 +2,6 @@
 outstanding
 cover
 reads16
-writes16
 reads
 writes
 
@@ -15,20 +14,16 @@ reads: mode prove
 reads: depth 1
 reads: timeout 1800
 writes: mode prove
-writes: depth 1
-writes: timeout 1800
+writes: depth 2
+writes: timeout 900
 reads16: mode prove
 reads16: depth 2
 reads16: timeout 900
-writes16: mode prove
-writes16: depth 2
-writes16: timeout 900
 
 [engines]
 outstanding: smtbmc yices
 cover: smtbmc yices
 reads16: smtbmc bitwuzla
-writes16: smtbmc bitwuzla
 reads: smtbmc bitwuzla
 writes: smtbmc bitwuzla
 
@@ -38,7 +33,6 @@ cover: read_slang -DSYNTHESIS -DFORMAL -G FULL_SIZE=1 -G COVERS=1 stn_pkg.sv stn
 reads: read_slang -DSYNTHESIS -DFORMAL -G FULL_SIZE=1 -G CHECK_WRITES=0 -G CHECK_DATA=0 -G READ_LEMMAS=3'b111 stn_pkg.sv stn_prim_pkg.sv stn_ram_2p.sv stn_fifo.sv stn_dma_pkg.sv stn_dma_buffer.sv stn_dma_arbiter.sv stn_dma_rd_stream.sv stn_dma_wr_stream.sv stn_dma.sv stn_dma_props.sv stn_dma_formal.sv --top stn_dma_formal
 writes: read_slang -DSYNTHESIS -DFORMAL -G FULL_SIZE=1 -G CHECK_READS=0 -G WRITE_LEMMAS=3'b111 stn_pkg.sv stn_prim_pkg.sv stn_ram_2p.sv stn_fifo.sv stn_dma_pkg.sv stn_dma_buffer.sv stn_dma_arbiter.sv stn_dma_rd_stream.sv stn_dma_wr_stream.sv stn_dma.sv stn_dma_props.sv stn_dma_formal.sv --top stn_dma_formal
 reads16: read_slang -DSYNTHESIS -DFORMAL -G CHECK_WRITES=0 -G READ_LEMMAS=3'b111 -G DATA_LEMMAS=1 stn_pkg.sv stn_prim_pkg.sv stn_ram_2p.sv stn_fifo.sv stn_dma_pkg.sv stn_dma_buffer.sv stn_dma_arbiter.sv stn_dma_rd_stream.sv stn_dma_wr_stream.sv stn_dma.sv stn_dma_props.sv stn_dma_formal.sv --top stn_dma_formal
-writes16: read_slang -DSYNTHESIS -DFORMAL -G CHECK_READS=0 -G WRITE_LEMMAS=3'b111 stn_pkg.sv stn_prim_pkg.sv stn_ram_2p.sv stn_fifo.sv stn_dma_pkg.sv stn_dma_buffer.sv stn_dma_arbiter.sv stn_dma_rd_stream.sv stn_dma_wr_stream.sv stn_dma.sv stn_dma_props.sv stn_dma_formal.sv --top stn_dma_formal
 prep -top stn_dma_formal
 
 [files]
