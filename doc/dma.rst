@@ -339,8 +339,8 @@ with all three clients live. The fairness of the arbiters is not claimed.
 stream a 16-beat buffer, the smallest legal depth, because the read proof at
 the product sizes does not decide. The watched read beat is compared in one
 data bit (``DATA_BITS`` is 1), because the design moves all 64 bits with the
-same enables and never looks at the data. The stream tasks use bitwuzla, which proved a single read stream in
-31 s of CPU time where yices took 134 s.
+same enables and never looks at the data. The stream tasks use bitwuzla, which
+proved a single read stream in 31 s of CPU time where yices took 134 s.
 
 =============== ============================ ============ ============== ======
 task            properties                   engine       method         result
@@ -367,7 +367,8 @@ task            properties                   engine       method         result
 ``writes``, and all four pass. With two tasks at a time on a machine shared
 with other jobs (a load of about 10 on 8 cores), the target took 2.8 minutes
 of wall time and 5.1 minutes of CPU time in all. Run on its own, ``reads16``
-took 140 s and ``writes`` 142 s of CPU time. The cover points are all reached by step 10.
+took 140 s and ``writes`` 142 s of CPU time. The cover points are all reached
+by step 10.
 
 The read task leaves these cases to simulation:
 
