@@ -320,14 +320,27 @@ from states that satisfy them. For the outstanding bound these are the
 design's count against the bus (it leads by the burst in the AR register and
 trails by the RLAST in the R register), its limit of eight, the subordinate's
 queued bursts against the bus count, and a read stream's ID on every AR.
-Every task runs with the product's buffer sizes. ``stn_dma`` takes the buffer
-depths as the parameters ``RD_BUFFER_DEPTH`` and ``WR_BUFFER_DEPTH``, whose
-defaults are the sizes in the table above, so a harness can shrink them. A
-stream stops elaboration with an error if its buffer is smaller than a
-16-beat burst, because its request compares the burst length in the width of
-the buffer's count. A first run with 4-beat write buffers found exactly that
-truncation (an 8-beat burst granted with nothing buffered), which the product
-sizes cannot reach.
+For the streams they are:
+
+* each stream's credits against its buffer and the beats still owed by the
+  subordinate, and the bounds of every buffer and queue,
+* each command's progress counters against the checker's counts,
+* the W order queue against the write streams' claims,
+* the error and abort flags against the stream state,
+* for a read buffer, the write address equal to the read address plus the
+  stored beats,
+* for the watched read beat, once received, its place in the delivery order:
+  the output stage, the RAM read register, the RAM at the read address plus
+  its offset, or the R register.
+
+The tasks ``reads16`` and ``writes`` check every stream of their direction
+with all three clients live. The fairness of the arbiters is not claimed.
+``writes`` runs with the product's buffer sizes. ``reads16`` gives every read
+stream a 16-beat buffer, the smallest legal depth, because the read proof at
+the product sizes does not decide. The watched read beat is compared in one
+data bit (``DATA_BITS`` is 1), because the design moves all 64 bits with the
+same enables and never looks at the data. The stream tasks use bitwuzla, which
+proved a single read stream in 31 s of CPU time where yices took 134 s.
 
 =============== ============================ ============ ============== ======
 task            properties                   engine       method         result
@@ -340,29 +353,38 @@ task            properties                   engine       method         result
                 error, a clean read and a
                 clean write of more than one
                 beat
-``reads``       every ``p_rd_`` property     smtbmc yices k-induction,   not
-                except the watched beat                   1 step         decided
-``writes``      every ``p_wr_`` property     smtbmc yices k-induction,   not
-                                                          1 step         decided
+``reads16``     every ``p_rd_`` property     smtbmc       k-induction,   pass
+                with ``p_rd_watched_beat``,  bitwuzla     2 steps
+                16-beat buffers
+``writes``      every ``p_wr_`` property,    smtbmc       k-induction,   pass
+                product sizes                bitwuzla     2 steps
+``reads``       every ``p_rd_`` property     smtbmc       k-induction,   not
+                except the watched beat,     bitwuzla     1 step         decided
+                product sizes
 =============== ============================ ============ ============== ======
 
-``make formal-dma`` runs ``outstanding`` and ``cover``. Both pass, the first
-in about 3 s and the second in about 15 s of CPU time (16.7 s for the whole
-target, 66 s of wall time on a machine shared with other jobs). The cover
-points are all reached by step 10.
+``make formal-dma`` runs ``outstanding``, ``cover``, ``reads16`` and
+``writes``, and all four pass. With two tasks at a time on a machine shared
+with other jobs (a load of about 10 on 8 cores), the target took 2.8 minutes
+of wall time and 5.1 minutes of CPU time in all. Run on its own, ``reads16``
+took 140 s and ``writes`` 142 s of CPU time. The cover points are all reached
+by step 10.
 
-``make formal-dma-streams`` runs ``reads`` and ``writes`` outside CI and
-fails. Their invariants cover each stream's credits against its buffer and
-the beats still owed by the subordinate, each command's progress counters
-against the checker's counts, the W order queue against the write streams'
-claims, the error and abort flags against the stream state, and the bounds of
-every buffer and queue. With them, the solver found no counterexample to the
-induction step but did not finish within 15 minutes, neither for all streams
-at the product sizes nor for one stream at 16-beat buffers. A bounded run of
-one read stream at 16-beat buffers reached step 11 in 10 minutes, and abc pdr
-on one write stream did not finish in 10 minutes either. So these
-properties rest on simulation for now: the checker is bound into
-``make test-dma`` and the top-level testbench, and ``make test-dma`` passes
-with it on seeds 1 to 4. ``p_rd_watched_beat`` has no proof task at all, and
-the order of the beats a stream hands over is checked by simulation only.
+The read task leaves these cases to simulation:
 
+* read buffers deeper than 16 beats. By the split rule a read stream with a
+  16-beat buffer has at most three bursts outstanding (a full one, a short
+  one at a 4 KB page end and the command's last). In ``reads16`` the limit of
+  eight outstanding reads is therefore reached only when page-end and last
+  bursts of all three streams meet, while the product's 64-beat buffers reach
+  it in normal operation (the cover task shows it at the product sizes).
+* the 63 data bits that the watched beat does not compare.
+
+``make formal-dma-streams`` runs ``reads`` outside CI and fails. It states
+the same read properties at the product sizes (read buffers of 64, 64 and 16
+beats) with the same invariants, without the watched beat. It ran 7.5
+minutes with bitwuzla without a result (and 15 minutes with yices before). A
+run of read streams 0 and 1 alone with their 64-beat buffers and the watched
+beat was stopped after 8 minutes without a result. The checker is bound into
+``make test-dma`` and the top-level testbench, so these cases are checked
+there in simulation only.

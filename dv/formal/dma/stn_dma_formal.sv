@@ -14,6 +14,7 @@ module stn_dma_formal
     parameter bit OUTSTANDING_LEMMAS = 1'b0,  // invariants for induction of the read count
     parameter bit [RD_STREAMS-1:0] READ_LEMMAS = '0,  // and per read stream
     parameter bit [WR_STREAMS-1:0] WRITE_LEMMAS = '0,  // and per write stream
+    parameter bit DATA_LEMMAS = 1'b0,  // where the watched read beat is held
     parameter bit COVERS = 1'b0
 ) (
     input logic i_clk,
@@ -378,6 +379,57 @@ module stn_dma_formal
           end
           assert (!u_dma.g_rd_stream[r].u_rd_stream.err_r ||
                   u_dma.g_rd_stream[r].u_rd_stream.state_r != 2'd1);
+        end
+      end
+
+      // Watched beat
+      // The watched beat, once received, sits at its place in the delivery order: the output
+      // stage, the RAM read register, the RAM from the read address on, or the R register.
+      if (DATA_LEMMAS) begin : g_data
+        localparam int unsigned ADDR_W = $clog2(RD_DEPTH_ALL[r]);
+
+        logic [31:0] place;
+        logic [31:0] staged;
+        logic [31:0] in_ram;
+        logic [ADDR_W-1:0] ram_addr;
+        logic [AXI_DATA_W-1:0] held;
+
+        assign place = 32'(u_props.g_rd[r].watch_r) - 32'(u_props.g_rd[r].taken_r);
+        assign staged = 32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.staged_r);
+        assign in_ram = place - staged -
+            32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r);
+        assign ram_addr = ADDR_W'(32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_addr_r) +
+                                  in_ram);
+
+        always_comb begin
+          if (place < staged) begin
+            held = place == 0 ? u_dma.g_rd_stream[r].u_rd_stream.u_buffer.head_r :
+                u_dma.g_rd_stream[r].u_rd_stream.u_buffer.tail_r;
+          end else if (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r &&
+                       place == staged) begin
+            held = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.rdata_r;
+          end else if (in_ram < 32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.stored_r)) begin
+            held = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.memory[ram_addr];
+          end else begin
+            held = u_dma.r_data_r;
+          end
+        end
+
+        always_comb begin
+          if (rst_n_r) begin
+            assert (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.write_addr_r == ADDR_W'(
+                    32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_addr_r) +
+                    32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.stored_r)));
+          end
+          if (rst_n_r && u_props.g_rd[r].busy_r) begin
+            assert (u_props.g_rd[r].watch_seen_r ==
+                    (u_props.g_rd[r].received_r > u_props.g_rd[r].watch_r));
+            if (u_dma.g_rd_stream[r].u_rd_stream.state_r == 2'd1 &&
+                u_props.g_rd[r].watch_seen_r &&
+                u_props.g_rd[r].taken_r <= u_props.g_rd[r].watch_r) begin
+              assert (held[DATA_BITS-1:0] == u_props.g_rd[r].watch_data_r);
+            end
+          end
         end
       end
     end
