@@ -205,16 +205,22 @@ DMA), which give their results.
 ============ =========== ============================================ ========== ==========
 target       task        checks                                       method     result
 ============ =========== ============================================ ========== ==========
-formal-qpp   k40         permutation and distinct banks, K = 40,      BMC 135    QPP note
-                         (3, 10)
-formal-qpp   k48         the same at K = 48, (7, 12)                  BMC 137    QPP note
-formal-qpp   k40_any     any pair accepted by the check, K = 40       BMC 135    QPP note
-formal-esd   decide_bmc  decisions, reachability, memory strobes,     BMC 44     ESD note
-                         W = 10
-formal-esd   vector_bmc  vector written to the alpha array            BMC 44     ESD note
-formal-esd   record_bmc  stage record and decided bits                BMC 44     ESD note
-formal-esd   cover       a later pass next to an earlier decision     cover 40   ESD note
-formal-dma   --          the DMA note lists no formal task yet        --         DMA note
+formal-qpp   k40 to k64  permutation and distinct banks at K = 40,    BMC 131 to PASS
+                         48, 56 and 64 with their LTE pairs           137
+formal-qpp   k40_any to  the same for every pair the dispatch check   BMC 131 to PASS
+             k64_any     accepts at those K                           137
+formal-esd   prove_w10   reachability of decided states and bits,     k-ind. 4   PASS
+                         start state, memory and record, W = 10
+formal-esd   prove_w20   the same at W = 20                           k-ind. 4   PASS
+formal-esd   cover       a later pass next to an earlier decision,    cover 40   PASS
+                         start-state cases
+formal-dma   outstanding at most eight reads outstanding              k-ind. 2   PASS
+formal-dma   reads16     read beats reach their own stream once and   k-ind. 2   PASS
+                         in order, errors end only their own stream,
+                         16-beat read buffers
+formal-dma   writes      write responses reach their own stream,      k-ind. 2   PASS
+                         errors end only their own stream
+formal-dma   cover       eight reads open, error endings              cover 20   PASS
 formal-order order       job order, reports, posting, halt            k-ind. 6   PASS
 formal-order head        progress of the oldest job, 58 cycles        k-ind. 24  PASS
 formal-order age         progress of every job, 232 cycles            k-ind. 4   PASS
@@ -222,6 +228,10 @@ formal-order cover       error, halt and encode cases                 cover 40  
 formal-own   own         LLR sets and hard-decision buffers           k-ind. 8   PASS
 formal-own   cover       loads under a decode, aborts, drops          cover 60   PASS
 ============ =========== ============================================ ========== ==========
+
+The read proof of ``stn_dma`` at the product buffer sizes (``reads`` of
+``make formal-dma-streams``) does not decide and runs outside ``make
+formal``.
 
 Run times
 ~~~~~~~~~

@@ -176,7 +176,15 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 - The early-state-decision proof (`make formal-esd`) covers one engine at
   W = 10 and 20 by k-induction. Other W rest on simulation, and its
   induction lemmas are formal-only.
-- DMA_KNOWN_LINE
+- `make formal-dma` proves the DMA stream properties by k-induction: the
+  write streams at the product buffer sizes, and the read streams, with the
+  beat order, at 16-beat buffers (`doc/dma.rst`). The read proof at the
+  product sizes (64, 64 and 16 beats) does not decide in 7.5 minutes and runs
+  outside CI (`make formal-dma-streams`). There the read properties,
+  including the stall at eight outstanding reads in normal operation, are
+  checked in simulation only. The watched read beat is proved on one of the
+  64 data bits, on the argument that the DMA moves every bit with the same
+  enables.
 - `make formal-qpp` is a bounded proof at K = 40 to 64 only. The backward
   window jumps used above K = 128, the first decoder, the wrap after the last
   stage and the one-lane encoder form rest on `make test-qpp` and the
@@ -198,7 +206,10 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
 - The unit layouts of the final RTL have not finished (`make pnr
-  UNIT=<unit>`). PNR_KNOWN_STATUS
+  UNIT=<unit>`). When this revision was written, `stn_qpp` and `stn_sched`
+  were in detailed routing and `stn_siso` in its second run, and `stn_enc`,
+  `stn_csr`, `stn_llrmem`, `stn_ratedm`, `stn_dma` and `stn_stop` had not
+  been laid out, so none of them has a result.
 - The first `stn_siso` layout stopped in global routing on an OpenROAD fault
   (GRT-0183, heap underflow in the 3D maze router). `stn_siso` therefore
   skips the repair after global routing (`SKIP_INCREMENTAL_REPAIR`).
