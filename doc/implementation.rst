@@ -295,7 +295,8 @@ library limits after routing.
      -
      -
      -
-     - in detailed routing, not finished
+     - stopped in detailed routing, 23,124 violations after the first
+       iteration
    * - ``stn_sched``
      -
      -
@@ -303,7 +304,8 @@ library limits after routing.
      -
      -
      -
-     - in detailed routing, not finished
+     - stopped in detailed routing, one violation left after seven
+       iterations
    * - ``stn_enc``
      -
      -
@@ -354,7 +356,9 @@ library limits after routing.
      - not run
 
 No unit has been laid out to the end on the final RTL yet, so the table has
-no figures. The first run of ``stn_siso`` reached global routing in 1 h
+no figures. The ``stn_qpp`` and ``stn_sched`` runs were stopped in detailed
+routing to free the machine for the CI run, so neither result is a miss of
+the unit. The first run of ``stn_siso`` reached global routing in 1 h
 33 min with four threads. After clock tree synthesis its worst setup slack
 was 0.62 ns and its worst hold slack 0.200 ns (the repair margin), with
 parasitics estimated from placement, which is not a sign-off figure. The

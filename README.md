@@ -124,7 +124,7 @@ takes about 17 minutes).
 | encode job at K = 6,144, E = 18,444, first fetch to completion | 8,057 to 8,063 cycles | at most 26,000 | `make latency-enc` |
 | fixed-point log-MAP against floating-point log-MAP at 10% FER, K = 6,144, rate 1/3, six iterations | 0.172 dB | at most 0.2 dB | `make accuracy` |
 | the same with early state decision at T = 50, S = 4 | 0.173 dB | at most 0.2 dB | `make accuracy` |
-| frames lost to early state decision, -4.3 to -3.6 dB, no stop and CRC stop, T = 80 (T = 50) | 0 of 9,000 (18 of 8,000) | none | `make esd-study`, `make esd-loss` |
+| frames lost to early state decision from -4.3 to -3.6 dB, without a stop and with the CRC stop, T = 80 (T = 50) | 0 of 9,000 in each (10 and 8 of 4,000) | none | `make esd-study`, `make esd-loss` |
 | mean full iterations at the 1% FER point: CRC stop, CRC stop and sign count, sign count of 3 alone, no stop | 5.86 (5.74 on the block), 5.86, 8.00, 6 | at most 3 | `make accuracy`, `make energy`, `make esd-study` |
 | state-metric accesses saved by early state decision at the 1% FER point, T = 80: CRC stop, CRC stop and sign count, sign count alone, no stop | 0.08% on the block, 0.07%, 8.1%, 3.3% | at least 15% | `make energy`, `make esd-study` |
 | the same at T = 50, which loses frames | 2.8% on the block, 2.7%, 22.1%, 16.8% | at least 15% | `make energy`, `make esd-study` |
@@ -139,8 +139,8 @@ takes about 17 minutes).
 
 The savings count forward-metric and boundary-metric accesses together
 (`doc/accuracy.rst`). The model rows of the stop modes other than the CRC
-stop come from `make esd-study` on 1,000 frames each at -4.26 dB (-4.06 dB
-without a stop). No stop configuration meets either energy target at a
+stop come from `make esd-study` on 1,000 frames each at -4.26 dB, and at
+-4.06 dB without a stop, where these frames fail 2.2% rather than 1%. No stop configuration meets either energy target at a
 threshold that loses no frames, and the CRC stop with T = 80 comes furthest
 from them. Implementation details are in `doc/implementation.rst`, the
 accuracy method in `doc/accuracy.rst`, and the mutant table in
@@ -206,10 +206,12 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
 - The unit layouts of the final RTL have not finished (`make pnr
-  UNIT=<unit>`). When this revision was written, `stn_qpp` and `stn_sched`
-  were in detailed routing and `stn_siso` in its second run, and `stn_enc`,
-  `stn_csr`, `stn_llrmem`, `stn_ratedm`, `stn_dma` and `stn_stop` had not
-  been laid out, so none of them has a result.
+  UNIT=<unit>`), so no unit has a result. `stn_sched` was stopped in
+  detailed routing with one violation left after seven iterations, and
+  `stn_qpp` with 23,124 violations after the first, to free the machine for
+  the CI run. `stn_siso` was in detailed routing in its second run. `stn_enc`,
+  `stn_csr`, `stn_llrmem`, `stn_ratedm`, `stn_dma` and `stn_stop` have not
+  been laid out.
 - The first `stn_siso` layout stopped in global routing on an OpenROAD fault
   (GRT-0183, heap underflow in the 3D maze router). `stn_siso` therefore
   skips the repair after global routing (`SKIP_INCREMENTAL_REPAIR`).
