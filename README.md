@@ -101,7 +101,10 @@ because the mutant runner follows moved lines through the history.
 `PDK_ROOT` must name the folder that holds `ihp-sg13g2`, because `make test`
 reads the SG13G2 SRAM models for the RAM wrapper test. Verilator's C++
 objects are cached by ccache in `build/ccache`, and `make OBJCACHE=` builds
-without it. CI_TIME_LINE
+without it. On this machine's eight cores, with one to three layouts
+running beside it, `.ci/run` passed in 37 minutes on a clean clone with an
+empty HOME (lint, test with 54 top-level runs, elab, coverage, 21 formal
+tasks and 37 mutant rows).
 
 Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 `make esd-study`, `make esd-loss`, `make iter-study`, `make energy`,
@@ -196,7 +199,7 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 - In simulation the progress of jobs is checked only by a 2^18-cycle watchdog
   (`stn_csr.a_head_progress`). The bounds of 58 and 232 cycles are formal
   results for the harness timing only.
-- `make coverage` does not measure the 29 if and case arms that leave an RTL
+- `make coverage` does not measure the 30 if and case arms that leave an RTL
   function by `return`, because Verilator 5.052 never counts them. They are
   excluded with that reason in `dv/coverage/exclusions.txt`.
 - Seven reachable coverage points in `stn_sched` and `stn_stop` have no test
@@ -230,7 +233,10 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   RTL instead of running that testbench on the netlist, because a Verilator
   build of the 372,049-cell netlist did not finish its front end in 43
   minutes.
-- CI_KNOWN_LINE
+- `.ci/run` took 37 minutes against the aim of half an hour, measured with
+  layouts running on the same machine. The mutant rows, each of which
+  rebuilds its unit testbench, and the coverage rebuild of the unit
+  testbenches take most of it.
 - Two mutants are waived with reasons (`dv/mutants/waivers.tsv`). The
   neighbour-beta held flag of `stn_siso` was removed as redundant, because
   the engines run in lockstep. This rests on simulation and an assertion, not
