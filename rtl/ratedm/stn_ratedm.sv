@@ -317,16 +317,23 @@ module stn_ratedm
       rows_r      <= rows;
       job_geom_r  <= job_geom;
       k0_step_r   <= CB_W'({rows, 3'b000});
-      k0_sum_r    <= CB_W'({rows, 3'b000});
       k0_r        <= CB_W'({rows, 1'b0});
       start_col_r <= WALK_COL_W'(2);
-    end
-    if ((state_r == ST_K0) && (k0_sum_r < ncb_r)) begin
-      k0_sum_r <= k0_sum_r + k0_step_r;
     end
     if ((state_r == ST_K0) && (k0_sum_r >= ncb_r)) begin
       k0_r        <= k0;
       start_col_r <= start_col;
+    end
+  end
+
+  // The start-position sum steers ST_K0, so it is reset like the state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      k0_sum_r <= '0;
+    end else if (state_r == ST_GEOM) begin
+      k0_sum_r <= CB_W'({rows, 3'b000});
+    end else if ((state_r == ST_K0) && (k0_sum_r < ncb_r)) begin
+      k0_sum_r <= k0_sum_r + k0_step_r;
     end
   end
 
