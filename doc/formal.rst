@@ -18,16 +18,42 @@ tasks as targets must have passed. ``FORMAL_TARGETS`` selects a subset, and
 ``FORMAL_TARGETS="formal-qpp formal-order formal-own"`` it passed 9 tasks in
 4 min 35 s on the shared machine described under run times.
 
+Scheduler environment
+---------------------
+
+The job-order and ownership harnesses both instance ``stn_sched_env`` from
+``dv/formal/common/``, so the two proofs run ``stn_sched`` with one set of
+connections and one model of the units around it:
+
+* Rate recovery ends 1 to 4 cycles (``UNIT_MAX``) after its start pulse with
+  ``STATUS_OK`` or any of its three AXI errors. The encoder does the same
+  with its two.
+* The decoded-bit write stream waits at most two cycles (``HANDSHAKE_MAX``)
+  before it takes its command or a beat, and ends at most three cycles after
+  the last beat, or at any time with an error.
+* The QPP lane outputs and the RAM access events are tied to zero, and the
+  busy inputs of rate recovery and the encoder are low.
+
+Every choice of these models enters through a port of ``stn_sched_env``,
+which the harness drives from one of its own inputs, so nothing in the
+environment relies on an ``anyseq`` attribute (see Limits). The harness
+connects the descriptor and completion ports, the column table and the QPP,
+memory, engine and stopping-unit ports of ``stn_sched`` to its own models.
+The same folder holds the free models of ``stn_qpp_check``, the access
+counters and the single-port RAM wrapper, which both scripts read.
+
 Job order
 ---------
 
 ``make formal-order`` runs ``dv/formal/order/order.sby``. The harness
 ``stn_order_formal`` holds ``stn_csr`` with four ring slots (``SLOTS = 4``) and
-``stn_sched`` with its dispatch, load, encode and output stages and its report
-register. Only the decode stage is replaced, by a free stage with the ports
-of ``stn_sched_decode``. Four slots keep the proof small. The ring rules
-and the slot state of ``stn_csr`` work the same at every size, and four jobs
-can be in flight at once, one each in dispatch, load, decode and output.
+the scheduler environment, in which ``stn_sched`` keeps its dispatch, load,
+encode and output stages and its report register. Only the decode stage is
+replaced, by a free stage with the ports of ``stn_sched_decode``, so the
+harness ties the memory, engine and stopping-unit inputs of ``stn_sched`` to
+idle values. Four slots keep the proof small. The ring rules and the slot
+state of ``stn_csr`` work the same at every size, and four jobs can be in
+flight at once, one each in dispatch, load, decode and output.
 
 Environment
 ~~~~~~~~~~~
@@ -43,15 +69,13 @@ Environment
   is possible.
 * ``stn_qpp_check`` answers 2 to 12 cycles after its start with either
   verdict. The unit itself answers after 12.
-* Rate recovery ends 1 to 4 cycles after its start pulse with ``STATUS_OK``
-  or any of its three AXI errors. The encoder does the same with its two.
+* Rate recovery, the encoder and the decoded-bit write stream are those of
+  the scheduler environment.
 * The decode stage keeps a job 1 to 4 cycles, with free busy flag and cycles
   left, and hands it on with ``STATUS_OK`` and an output buffer or with
   ``STATUS_COLLISION``.
 * The decoded-bit read-out gives one or two beats, each after at most two
-  idle cycles and held until taken. The write stream waits at most two cycles
-  before it takes its command or a beat, and ends at most three cycles after
-  the last beat, or at any time with an error.
+  idle cycles and held until taken.
 * The access counters are replaced by zeros.
 
 The harness follows every job from its descriptor handshake by ring index,
@@ -129,8 +153,9 @@ Exclusive ownership
 -------------------
 
 ``make formal-own`` runs ``dv/formal/own/own.sby``. The harness
-``stn_own_formal`` holds the whole ``stn_sched``, including the real decode
-stage, and ``stn_stop`` with its buffer states and sweep queue.
+``stn_own_formal`` holds the scheduler environment, with the whole
+``stn_sched`` including the real decode stage, and ``stn_stop`` with its
+buffer states and sweep queue.
 
 Environment
 ~~~~~~~~~~~
@@ -138,8 +163,9 @@ Environment
 * Descriptors of any content arrive at the dispatch port and are held until
   taken. The range checks, the load estimate and the decode stage's cycles
   left are cut points.
-* ``stn_qpp_check``, rate recovery, the encoder, the decoded-bit stream and the
-  access counters are free as in the order harness.
+* Rate recovery, the encoder and the decoded-bit write stream are those of
+  the scheduler environment. ``stn_qpp_check`` and the access counters are
+  free as in the order harness.
 * The QPP setup ends at any time after its pulse, and a bank collision may be
   flagged in any cycle.
 * LLR reads return after two cycles. A write may wait in the holding register,

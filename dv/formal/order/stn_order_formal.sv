@@ -149,99 +149,31 @@ module stn_order_formal
       .o_perm        (perm)
   );
 
-  // Rate recovery
-  logic ratedm_clk_en;
-  logic load_start;
-  desc_t load_desc;
-  logic load_done;
-  status_e load_status;
-  logic load_first_fetch;
-
-  // Encoder
-  logic enc_clk_en;
-  logic enc_start;
-  desc_t enc_desc;
-  logic enc_done;
-  status_e enc_status;
-  logic enc_first_fetch;
-
-  // Decoded-bit path
+  // Decoded-bit read-out
   logic stop_out_start;
-  logic stop_out_buf;
-  logic [K_W-1:0] stop_out_k;
-  logic [K_W-1:0] stop_out_f;
   logic stop_out_valid;
   logic stop_out_ready;
   logic stop_out_last;
   logic stop_out_done;
-  logic dec_cmd_valid;
-  logic dec_cmd_ready;
-  logic [AXI_ADDR_W-1:0] dec_cmd_addr;
-  logic [DMA_BYTES_W-1:0] dec_cmd_bytes;
-  logic dec_valid;
-  logic dec_ready;
-  logic [AXI_DATA_W-1:0] dec_data;
-  logic dec_done;
-  logic dec_err;
 
-  // Ports of the decode stage, which is free in this harness
-  logic qpp_setup;
-  logic [K_W-1:0] qpp_k;
-  logic [QPP_F_W-1:0] qpp_f1;
-  logic [QPP_F_W-1:0] qpp_f2;
-  logic qpp_interleave;
-  logic qpp_fwd_start;
-  logic qpp_fwd_step;
-  logic qpp_bwd_start;
-  logic qpp_bwd_step;
-  logic llr_load_set;
-  logic llr_dec_set;
-  logic llr_rd_valid;
-  logic llr_rd_interleave;
-  logic [ROW_W-1:0] llr_rd_row;
-  logic [ROW_W-1:0] llr_rd_row_nat;
-  logic [LANES-1:0][BANK_W-1:0] llr_rd_bank;
-  logic llr_wr_valid;
-  logic [ROW_W-1:0] llr_wr_row;
-  logic [LANES-1:0][BANK_W-1:0] llr_wr_bank;
-  extr_word_t [LANES-1:0] llr_wr_data;
-  logic [LANES-1:0] siso_clk_en;
-  dec_mode_e siso_mode;
-  logic [SCALE_W-1:0] siso_scale;
-  logic [SEG_W-1:0] siso_seg_len;
-  logic siso_start;
-  logic siso_dec;
-  logic siso_first_job;
-  logic siso_first_dec;
-  logic siso_abort;
-  logic siso_in_valid;
-  logic [ESD_THRESH_W-1:0] siso_esd_thresh;
-  logic siso_esd_decide;
-  logic siso_esd_read;
-  logic stop_hd_valid;
-  logic stop_hd_buf;
-  logic [ROW_W-1:0] stop_hd_row;
-  logic [LANES-1:0][BANK_W-1:0] stop_hd_bank;
-  logic [LANES-1:0] stop_hd_bit;
-  logic [LANES-1:0] stop_hd_changed;
-  logic stop_alloc;
-  logic stop_alloc_buf;
-  logic stop_abort_done;
-  logic stop_abort_buf;
-  logic stop_hi_done;
-  logic stop_hi_buf;
-  logic [HALF_W-1:0] stop_hi_h;
-  logic [K_W-1:0] stop_k;
-  logic [K_W-1:0] stop_f;
-  logic [CRC_LEN_W-1:0] stop_crc_len;
-  logic [CRC_MAX-1:0] stop_crc_poly;
-  logic stop_crc_stop;
-  logic [SIGN_W-1:0] stop_sign_count;
-  logic [ITER_W-1:0] stop_iter_limit;
-
-  stn_sched u_sched (
+  // The decode stage is free in this harness, so its memory, engine and stopping-unit inputs
+  // are tied off
+  stn_sched_env #(
+      .UNIT_MAX     (UNIT_MAX),
+      .HANDSHAKE_MAX(HANDSHAKE_MAX)
+  ) u_env (
       .i_clk               (i_clk),
       .i_rst_n             (rst_n),
+      .i_load_finish       (i_load_finish),
+      .i_load_error        (i_load_error),
+      .i_load_fetch        (i_load_fetch),
+      .i_enc_finish        (i_enc_finish),
+      .i_enc_error         (i_enc_error),
+      .i_enc_fetch         (i_enc_fetch),
+      .i_cmd_ready         (i_cmd_ready),
+      .i_dec_ready         (i_dec_ready),
+      .i_write_finish      (i_write_finish),
+      .i_write_error       (i_write_error),
       .i_desc_valid        (desc_valid),
       .o_desc_ready        (desc_ready),
       .i_desc              (desc),
@@ -250,88 +182,69 @@ module stn_order_formal
       .i_cmpl_ready        (cmpl_ready),
       .o_cmpl              (cmpl),
       .o_cmpl_slot         (cmpl_slot),
-      .o_ratedm_clk_en     (ratedm_clk_en),
-      .o_load_start        (load_start),
-      .o_load_desc         (load_desc),
-      .i_load_done         (load_done),
-      .i_load_status       (load_status),
-      .i_load_first_fetch  (load_first_fetch),
-      .i_load_busy         (1'b0),
       .i_perm              (perm),
-      .o_enc_clk_en        (enc_clk_en),
-      .o_enc_start         (enc_start),
-      .o_enc_desc          (enc_desc),
-      .i_enc_done          (enc_done),
-      .i_enc_status        (enc_status),
-      .i_enc_first_fetch   (enc_first_fetch),
-      .i_enc_busy          (1'b0),
-      .o_qpp_setup         (qpp_setup),
-      .o_qpp_k             (qpp_k),
-      .o_qpp_f1            (qpp_f1),
-      .o_qpp_f2            (qpp_f2),
+      .o_qpp_setup         (),
+      .o_qpp_k             (),
+      .o_qpp_f1            (),
+      .o_qpp_f2            (),
       .i_qpp_setup_done    (1'b0),
-      .o_qpp_interleave    (qpp_interleave),
-      .o_qpp_fwd_start     (qpp_fwd_start),
-      .o_qpp_fwd_step      (qpp_fwd_step),
-      .i_qpp_fwd_row       ('0),
-      .i_qpp_fwd_row_nat   ('0),
-      .i_qpp_fwd_bank      ('0),
-      .o_qpp_bwd_start     (qpp_bwd_start),
-      .o_qpp_bwd_step      (qpp_bwd_step),
-      .i_qpp_bwd_row       ('0),
-      .i_qpp_bwd_bank      ('0),
+      .o_qpp_interleave    (),
+      .o_qpp_fwd_start     (),
+      .o_qpp_fwd_step      (),
+      .o_qpp_bwd_start     (),
+      .o_qpp_bwd_step      (),
       .i_qpp_collision     (1'b0),
-      .o_llr_load_set      (llr_load_set),
-      .o_llr_dec_set       (llr_dec_set),
-      .o_llr_rd_valid      (llr_rd_valid),
-      .o_llr_rd_interleave (llr_rd_interleave),
-      .o_llr_rd_row        (llr_rd_row),
-      .o_llr_rd_row_nat    (llr_rd_row_nat),
-      .o_llr_rd_bank       (llr_rd_bank),
+      .o_llr_load_set      (),
+      .o_llr_dec_set       (),
+      .o_llr_rd_valid      (),
+      .o_llr_rd_interleave (),
+      .o_llr_rd_row        (),
+      .o_llr_rd_row_nat    (),
+      .o_llr_rd_bank       (),
       .i_llr_rd_valid      (1'b0),
-      .o_llr_wr_valid      (llr_wr_valid),
-      .o_llr_wr_row        (llr_wr_row),
-      .o_llr_wr_bank       (llr_wr_bank),
-      .o_llr_wr_data       (llr_wr_data),
+      .o_llr_wr_valid      (),
+      .o_llr_wr_row        (),
+      .o_llr_wr_bank       (),
+      .o_llr_wr_data       (),
       .i_llr_wr_idle       (1'b1),
       .i_llr_hold_overflow (1'b0),
-      .o_siso_clk_en       (siso_clk_en),
-      .o_siso_mode         (siso_mode),
-      .o_siso_scale        (siso_scale),
-      .o_siso_seg_len      (siso_seg_len),
-      .o_siso_start        (siso_start),
-      .o_siso_dec          (siso_dec),
-      .o_siso_first_job    (siso_first_job),
-      .o_siso_first_dec    (siso_first_dec),
-      .o_siso_abort        (siso_abort),
-      .o_siso_in_valid     (siso_in_valid),
+      .o_siso_clk_en       (),
+      .o_siso_mode         (),
+      .o_siso_scale        (),
+      .o_siso_seg_len      (),
+      .o_siso_start        (),
+      .o_siso_dec          (),
+      .o_siso_first_job    (),
+      .o_siso_first_dec    (),
+      .o_siso_abort        (),
+      .o_siso_in_valid     (),
       .i_siso_out_valid    ('0),
       .i_siso_out          ('0),
       .i_siso_done         ('0),
-      .o_siso_esd_thresh   (siso_esd_thresh),
-      .o_siso_esd_decide   (siso_esd_decide),
-      .o_siso_esd_read     (siso_esd_read),
-      .o_stop_hd_valid     (stop_hd_valid),
-      .o_stop_hd_buf       (stop_hd_buf),
-      .o_stop_hd_row       (stop_hd_row),
-      .o_stop_hd_bank      (stop_hd_bank),
-      .o_stop_hd_bit       (stop_hd_bit),
-      .o_stop_hd_changed   (stop_hd_changed),
+      .o_siso_esd_thresh   (),
+      .o_siso_esd_decide   (),
+      .o_siso_esd_read     (),
+      .o_stop_hd_valid     (),
+      .o_stop_hd_buf       (),
+      .o_stop_hd_row       (),
+      .o_stop_hd_bank      (),
+      .o_stop_hd_bit       (),
+      .o_stop_hd_changed   (),
       .i_stop_buf_free     (2'b11),
-      .o_stop_alloc        (stop_alloc),
-      .o_stop_alloc_buf    (stop_alloc_buf),
-      .o_stop_abort_done   (stop_abort_done),
-      .o_stop_abort_buf    (stop_abort_buf),
-      .o_stop_hi_done      (stop_hi_done),
-      .o_stop_hi_buf       (stop_hi_buf),
-      .o_stop_hi_h         (stop_hi_h),
-      .o_stop_k            (stop_k),
-      .o_stop_f            (stop_f),
-      .o_stop_crc_len      (stop_crc_len),
-      .o_stop_crc_poly     (stop_crc_poly),
-      .o_stop_crc_stop     (stop_crc_stop),
-      .o_stop_sign_count   (stop_sign_count),
-      .o_stop_iter_limit   (stop_iter_limit),
+      .o_stop_alloc        (),
+      .o_stop_alloc_buf    (),
+      .o_stop_abort_done   (),
+      .o_stop_abort_buf    (),
+      .o_stop_hi_done      (),
+      .o_stop_hi_buf       (),
+      .o_stop_hi_h         (),
+      .o_stop_k            (),
+      .o_stop_f            (),
+      .o_stop_crc_len      (),
+      .o_stop_crc_poly     (),
+      .o_stop_crc_stop     (),
+      .o_stop_sign_count   (),
+      .o_stop_iter_limit   (),
       .i_stop_verdict_valid(1'b0),
       .i_stop_verdict_h    ('0),
       .i_stop_verdict_buf  (1'b0),
@@ -339,72 +252,15 @@ module stn_order_formal
       .i_stop_verdict_crc  (CRC_NOT_CHECKED),
       .i_stop_sign_due     (1'b0),
       .o_stop_out_start    (stop_out_start),
-      .o_stop_out_buf      (stop_out_buf),
-      .o_stop_out_k        (stop_out_k),
-      .o_stop_out_f        (stop_out_f),
+      .o_stop_out_buf      (),
+      .o_stop_out_k        (),
+      .o_stop_out_f        (),
       .i_stop_out_valid    (stop_out_valid),
       .o_stop_out_ready    (stop_out_ready),
       .i_stop_out_data     ('0),
       .i_stop_out_last     (stop_out_last),
-      .i_stop_out_done     (stop_out_done),
-      .o_dec_cmd_valid     (dec_cmd_valid),
-      .i_dec_cmd_ready     (dec_cmd_ready),
-      .o_dec_cmd_addr      (dec_cmd_addr),
-      .o_dec_cmd_bytes     (dec_cmd_bytes),
-      .o_dec_valid         (dec_valid),
-      .i_dec_ready         (dec_ready),
-      .o_dec_data          (dec_data),
-      .i_dec_done          (dec_done),
-      .i_dec_err           (dec_err),
-      .i_acc               ('0)
+      .i_stop_out_done     (stop_out_done)
   );
-
-  // ---------------------------------------------------------------
-  // RATE RECOVERY AND ENCODER
-  // Each run ends 1 to UNIT_MAX cycles after its start pulse, with any status the unit can give
-  logic load_running_r;
-  logic [WAIT_W-1:0] load_count_r = '0;
-  logic enc_running_r;
-  logic [WAIT_W-1:0] enc_count_r = '0;
-
-  assign load_done = load_running_r && (i_load_finish || load_count_r == WAIT_W'(UNIT_MAX - 1));
-  assign load_first_fetch = load_running_r && i_load_fetch;
-  assign enc_done = enc_running_r && (i_enc_finish || enc_count_r == WAIT_W'(UNIT_MAX - 1));
-  assign enc_first_fetch = enc_running_r && i_enc_fetch;
-
-  always_comb begin
-    unique case (i_load_error)
-      2'd1: load_status = STATUS_AXI_LLR_RD;
-      2'd2: load_status = STATUS_AXI_SB_RD;
-      2'd3: load_status = STATUS_AXI_SB_WR;
-      default: load_status = STATUS_OK;
-    endcase
-    unique case (i_enc_error)
-      2'd1: enc_status = STATUS_AXI_ENC_RD;
-      2'd2: enc_status = STATUS_AXI_ENC_WR;
-      default: enc_status = STATUS_OK;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      load_running_r <= 1'b0;
-      enc_running_r  <= 1'b0;
-    end else begin
-      if (load_start) begin
-        load_running_r <= 1'b1;
-      end else if (load_done) begin
-        load_running_r <= 1'b0;
-      end
-      if (enc_start) begin
-        enc_running_r <= 1'b1;
-      end else if (enc_done) begin
-        enc_running_r <= 1'b0;
-      end
-    end
-    load_count_r <= load_start ? '0 : load_count_r + WAIT_W'(load_running_r);
-    enc_count_r  <= enc_start ? '0 : enc_count_r + WAIT_W'(enc_running_r);
-  end
 
   // ---------------------------------------------------------------
   // DECODED-BIT PATH
@@ -444,41 +300,6 @@ module stn_order_formal
       end
     end
     beat_wait_r <= (beat_valid_r || beat_new || !out_active_r) ? '0 : beat_wait_r + 1'b1;
-  end
-
-  // Decoded-bit stream: READY within HANDSHAKE_MAX cycles, done within HANDSHAKE_MAX cycles
-  // of the last beat, or at any time with an error
-  logic [WAIT_W-1:0] cmd_wait_r = '0;
-  logic [WAIT_W-1:0] data_wait_r = '0;
-  logic [WAIT_W-1:0] done_wait_r = '0;
-  logic stream_open_r;
-  logic data_done_r;
-
-  assign dec_cmd_ready = i_cmd_ready || cmd_wait_r == WAIT_W'(HANDSHAKE_MAX);
-  assign dec_ready = i_dec_ready || data_wait_r == WAIT_W'(HANDSHAKE_MAX);
-  assign dec_err = i_write_error;
-  assign dec_done = stream_open_r &&
-      (i_write_error || (data_done_r && (i_write_finish || done_wait_r == WAIT_W'(HANDSHAKE_MAX))));
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      stream_open_r <= 1'b0;
-      data_done_r   <= 1'b0;
-    end else begin
-      if (dec_cmd_valid && dec_cmd_ready) begin
-        stream_open_r <= 1'b1;
-      end else if (dec_done) begin
-        stream_open_r <= 1'b0;
-      end
-      if (dec_done) begin
-        data_done_r <= 1'b0;
-      end else if (dec_valid && dec_ready && stop_out_last) begin
-        data_done_r <= 1'b1;
-      end
-    end
-    cmd_wait_r  <= (dec_cmd_valid && !dec_cmd_ready) ? cmd_wait_r + 1'b1 : '0;
-    data_wait_r <= (dec_valid && !dec_ready) ? data_wait_r + 1'b1 : '0;
-    done_wait_r <= (stream_open_r && data_done_r && !dec_done) ? done_wait_r + 1'b1 : '0;
   end
 
   // ---------------------------------------------------------------
@@ -591,45 +412,45 @@ module stn_order_formal
   logic [RING_IDX_W-1:0] unposted;
 
   always_comb begin
-    holds[0] = u_sched.u_dispatch.state_r != '0;
-    held_slot[0] = u_sched.u_dispatch.slot_r[RING_SLOT_W-1:0];
-    held_tag[0] = u_sched.u_dispatch.desc_r.tag[0];
-    held_irq[0] = u_sched.u_dispatch.desc_r.irq;
-    held_encode[0] = u_sched.u_dispatch.desc_r.job_type == JOB_ENCODE;
+    holds[0] = u_env.u_sched.u_dispatch.state_r != '0;
+    held_slot[0] = u_env.u_sched.u_dispatch.slot_r[RING_SLOT_W-1:0];
+    held_tag[0] = u_env.u_sched.u_dispatch.desc_r.tag[0];
+    held_irq[0] = u_env.u_sched.u_dispatch.desc_r.irq;
+    held_encode[0] = u_env.u_sched.u_dispatch.desc_r.job_type == JOB_ENCODE;
     type_known[0] = 1'b1;
 
-    holds[1] = u_sched.u_load.state_r != '0;
-    held_slot[1] = u_sched.u_load.slot_r[RING_SLOT_W-1:0];
-    held_tag[1] = u_sched.u_load.desc_r.tag[0];
-    held_irq[1] = u_sched.u_load.desc_r.irq;
+    holds[1] = u_env.u_sched.u_load.state_r != '0;
+    held_slot[1] = u_env.u_sched.u_load.slot_r[RING_SLOT_W-1:0];
+    held_tag[1] = u_env.u_sched.u_load.desc_r.tag[0];
+    held_irq[1] = u_env.u_sched.u_load.desc_r.irq;
     held_encode[1] = 1'b0;
     type_known[1] = 1'b1;
 
-    holds[2] = u_sched.u_encode.state_r != '0;
-    held_slot[2] = u_sched.u_encode.slot_r[RING_SLOT_W-1:0];
-    held_tag[2] = u_sched.u_encode.desc_r.tag[0];
-    held_irq[2] = u_sched.u_encode.desc_r.irq;
+    holds[2] = u_env.u_sched.u_encode.state_r != '0;
+    held_slot[2] = u_env.u_sched.u_encode.slot_r[RING_SLOT_W-1:0];
+    held_tag[2] = u_env.u_sched.u_encode.desc_r.tag[0];
+    held_irq[2] = u_env.u_sched.u_encode.desc_r.irq;
     held_encode[2] = 1'b1;
     type_known[2] = 1'b1;
 
-    holds[3] = u_sched.u_decode.state_r != '0;
-    held_slot[3] = u_sched.u_decode.info_r.slot[RING_SLOT_W-1:0];
-    held_tag[3] = u_sched.u_decode.info_r.tag[0];
-    held_irq[3] = u_sched.u_decode.info_r.irq;
+    holds[3] = u_env.u_sched.u_decode.state_r != '0;
+    held_slot[3] = u_env.u_sched.u_decode.info_r.slot[RING_SLOT_W-1:0];
+    held_tag[3] = u_env.u_sched.u_decode.info_r.tag[0];
+    held_irq[3] = u_env.u_sched.u_decode.info_r.irq;
     held_encode[3] = 1'b0;
     type_known[3] = 1'b1;
 
-    holds[4] = u_sched.u_output.state_r != '0;
-    held_slot[4] = u_sched.u_output.info_r.slot[RING_SLOT_W-1:0];
-    held_tag[4] = u_sched.u_output.info_r.tag[0];
-    held_irq[4] = u_sched.u_output.info_r.irq;
+    holds[4] = u_env.u_sched.u_output.state_r != '0;
+    held_slot[4] = u_env.u_sched.u_output.info_r.slot[RING_SLOT_W-1:0];
+    held_tag[4] = u_env.u_sched.u_output.info_r.tag[0];
+    held_irq[4] = u_env.u_sched.u_output.info_r.irq;
     held_encode[4] = 1'b0;
     type_known[4] = 1'b1;
 
-    holds[5] = u_sched.report_valid_r;
-    held_slot[5] = u_sched.report_r.info.slot[RING_SLOT_W-1:0];
-    held_tag[5] = u_sched.report_r.info.tag[0];
-    held_irq[5] = u_sched.report_r.info.irq;
+    holds[5] = u_env.u_sched.report_valid_r;
+    held_slot[5] = u_env.u_sched.report_r.info.slot[RING_SLOT_W-1:0];
+    held_tag[5] = u_env.u_sched.report_r.info.tag[0];
+    held_irq[5] = u_env.u_sched.report_r.info.irq;
     held_encode[5] = 1'b0;
     type_known[5] = 1'b0;
   end
@@ -669,103 +490,109 @@ module stn_order_formal
           assert (!type_known[h] || held_encode[h] == encode_r[held_slot[h]]);
         end
       end
-      assert (!holds[0] || u_sched.u_dispatch.slot_r[SLOT_W-1:RING_SLOT_W] == '0);
-      assert (!holds[1] || u_sched.u_load.slot_r[SLOT_W-1:RING_SLOT_W] == '0);
-      assert (!holds[2] || u_sched.u_encode.slot_r[SLOT_W-1:RING_SLOT_W] == '0);
-      assert (!holds[3] || u_sched.u_decode.info_r.slot[SLOT_W-1:RING_SLOT_W] == '0);
-      assert (!holds[4] || u_sched.u_output.info_r.slot[SLOT_W-1:RING_SLOT_W] == '0);
-      assert (!holds[5] || u_sched.report_r.info.slot[SLOT_W-1:RING_SLOT_W] == '0);
+      assert (!holds[0] || u_env.u_sched.u_dispatch.slot_r[SLOT_W-1:RING_SLOT_W] == '0);
+      assert (!holds[1] || u_env.u_sched.u_load.slot_r[SLOT_W-1:RING_SLOT_W] == '0);
+      assert (!holds[2] || u_env.u_sched.u_encode.slot_r[SLOT_W-1:RING_SLOT_W] == '0);
+      assert (!holds[3] || u_env.u_sched.u_decode.info_r.slot[SLOT_W-1:RING_SLOT_W] == '0);
+      assert (!holds[4] || u_env.u_sched.u_output.info_r.slot[SLOT_W-1:RING_SLOT_W] == '0);
+      assert (!holds[5] || u_env.u_sched.report_r.info.slot[SLOT_W-1:RING_SLOT_W] == '0);
 
       // The free units run only for the stage that started them
-      if (load_running_r || u_sched.u_load.start_r) begin
-        assert (u_sched.u_load.state_r == 3'd2);
+      if (u_env.load_running_r || u_env.u_sched.u_load.start_r) begin
+        assert (u_env.u_sched.u_load.state_r == 3'd2);
       end
-      if (enc_running_r || u_sched.u_encode.start_r) begin
-        assert (u_sched.u_encode.state_r == 2'd1);
+      if (u_env.enc_running_r || u_env.u_sched.u_encode.start_r) begin
+        assert (u_env.u_sched.u_encode.state_r == 2'd1);
       end
-      if (out_active_r || u_sched.u_output.start_r) begin
-        assert (u_sched.u_output.state_r == 2'd1);
+      if (out_active_r || u_env.u_sched.u_output.start_r) begin
+        assert (u_env.u_sched.u_output.state_r == 2'd1);
       end
       if (out_active_r) begin
-        assert (u_sched.u_output.read_pending_r && !u_sched.u_output.start_r);
+        assert (u_env.u_sched.u_output.read_pending_r && !u_env.u_sched.u_output.start_r);
       end
-      if (u_sched.u_output.start_r) begin
+      if (u_env.u_sched.u_output.start_r) begin
         assert (!out_active_r && !beat_valid_r);
-        assert (u_sched.u_output.read_pending_r == u_sched.u_output.job_r.has_buf);
-        assert (u_sched.u_output.cmd_pending_r == u_sched.u_output.write_pending_r);
+        assert (u_env.u_sched.u_output.read_pending_r == u_env.u_sched.u_output.job_r.has_buf);
+        assert (u_env.u_sched.u_output.cmd_pending_r == u_env.u_sched.u_output.write_pending_r);
       end
-      if (u_sched.u_output.state_r == 2'd1 && !u_sched.u_output.start_r) begin
-        assert (u_sched.u_output.read_pending_r == out_active_r);
+      if (u_env.u_sched.u_output.state_r == 2'd1 && !u_env.u_sched.u_output.start_r) begin
+        assert (u_env.u_sched.u_output.read_pending_r == out_active_r);
       end
       if (beat_valid_r) begin
         assert (out_active_r);
       end
-      if (stream_open_r) begin
-        assert (u_sched.u_output.state_r == 2'd1);
-        assert (u_sched.u_output.write_pending_r && !u_sched.u_output.cmd_pending_r);
+      if (u_env.stream_open_r) begin
+        assert (u_env.u_sched.u_output.state_r == 2'd1);
+        assert (u_env.u_sched.u_output.write_pending_r && !u_env.u_sched.u_output.cmd_pending_r);
       end
-      if (u_sched.u_output.state_r == 2'd1 && !u_sched.u_output.cmd_pending_r) begin
-        assert (u_sched.u_output.write_pending_r == stream_open_r);
+      if (u_env.u_sched.u_output.state_r == 2'd1 && !u_env.u_sched.u_output.cmd_pending_r) begin
+        assert (u_env.u_sched.u_output.write_pending_r == u_env.stream_open_r);
       end
-      if (u_sched.u_output.cmd_pending_r) begin
-        assert (u_sched.u_output.state_r == 2'd1 && !stream_open_r);
-        assert (u_sched.u_output.write_pending_r);
+      if (u_env.u_sched.u_output.cmd_pending_r) begin
+        assert (u_env.u_sched.u_output.state_r == 2'd1 && !u_env.stream_open_r);
+        assert (u_env.u_sched.u_output.write_pending_r);
       end
-      if (u_sched.u_output.write_pending_r || u_sched.u_output.read_pending_r) begin
-        assert (u_sched.u_output.state_r == 2'd1);
+      if (u_env.u_sched.u_output.write_pending_r || u_env.u_sched.u_output.read_pending_r) begin
+        assert (u_env.u_sched.u_output.state_r == 2'd1);
       end
-      if (data_done_r) begin
+      if (u_env.data_done_r) begin
         assert (!out_active_r);
-        assert (u_sched.u_output.state_r == 2'd1 && u_sched.u_output.write_pending_r);
+        assert (u_env.u_sched.u_output.state_r == 2'd1 && u_env.u_sched.u_output.write_pending_r);
       end
-      if (u_sched.u_output.state_r == 2'd1 && u_sched.u_output.write_pending_r &&
-          !u_sched.u_output.read_pending_r && !u_sched.u_output.start_r) begin
-        assert (data_done_r);
+      if (u_env.u_sched.u_output.state_r == 2'd1 && u_env.u_sched.u_output.write_pending_r &&
+          !u_env.u_sched.u_output.read_pending_r && !u_env.u_sched.u_output.start_r) begin
+        assert (u_env.data_done_r);
       end
 
       // Waits of the free units stay within their bounds
-      assert (!load_running_r || int'(load_count_r) < UNIT_MAX);
-      assert (!enc_running_r || int'(enc_count_r) < UNIT_MAX);
+      assert (!u_env.load_running_r || int'(u_env.load_count_r) < UNIT_MAX);
+      assert (!u_env.enc_running_r || int'(u_env.enc_count_r) < UNIT_MAX);
       assert (int'(beat_wait_r) <= HANDSHAKE_MAX);
-      assert (int'(cmd_wait_r) <= HANDSHAKE_MAX);
-      assert (int'(data_wait_r) <= HANDSHAKE_MAX);
-      assert (int'(done_wait_r) <= HANDSHAKE_MAX);
-      assert (u_sched.u_decode.state_r != 2'd1 ||
-              int'(u_sched.u_decode.count_r) < u_sched.u_decode.RUN_MAX);
-      assert (!u_sched.u_dispatch.u_qpp_check.busy_r ||
-              int'(u_sched.u_dispatch.u_qpp_check.count_r) <= u_sched.u_dispatch.u_qpp_check.LATENCY - 2);
+      assert (int'(u_env.cmd_wait_r) <= HANDSHAKE_MAX);
+      assert (int'(u_env.data_wait_r) <= HANDSHAKE_MAX);
+      assert (int'(u_env.done_wait_r) <= HANDSHAKE_MAX);
+      assert (u_env.u_sched.u_decode.state_r != 2'd1 ||
+              int'(u_env.u_sched.u_decode.count_r) < u_env.u_sched.u_decode.RUN_MAX);
+      assert (!u_env.u_sched.u_dispatch.u_qpp_check.busy_r ||
+              int'(u_env.u_sched.u_dispatch.u_qpp_check.count_r) <=
+              u_env.u_sched.u_dispatch.u_qpp_check.LATENCY - 2);
 
       // The permutation check runs exactly while the job is in its check state
-      assert ((u_sched.u_dispatch.u_qpp_check.busy_r || u_sched.u_dispatch.u_qpp_check.done_r) ==
-              (u_sched.u_dispatch.state_r == 3'd3));
-      assert (!(u_sched.u_dispatch.u_qpp_check.busy_r && u_sched.u_dispatch.u_qpp_check.done_r));
+      assert ((u_env.u_sched.u_dispatch.u_qpp_check.busy_r ||
+               u_env.u_sched.u_dispatch.u_qpp_check.done_r) ==
+              (u_env.u_sched.u_dispatch.state_r == 3'd3));
+      assert (!(u_env.u_sched.u_dispatch.u_qpp_check.busy_r &&
+                u_env.u_sched.u_dispatch.u_qpp_check.done_r));
 
       // A running stage has started its unit
-      if (u_sched.u_load.state_r == 3'd2) begin
-        assert (u_sched.u_load.start_r != load_running_r);
+      if (u_env.u_sched.u_load.state_r == 3'd2) begin
+        assert (u_env.u_sched.u_load.start_r != u_env.load_running_r);
       end
-      if (u_sched.u_encode.state_r == 2'd1) begin
-        assert (u_sched.u_encode.start_r != enc_running_r);
+      if (u_env.u_sched.u_encode.state_r == 2'd1) begin
+        assert (u_env.u_sched.u_encode.start_r != u_env.enc_running_r);
       end
 
       // Statuses on the way to the report register
-      if (u_sched.u_dispatch.o_report_valid) begin
-        assert (u_sched.u_dispatch.status_r inside {STATUS_PARAM, STATUS_QPP});
+      if (u_env.u_sched.u_dispatch.o_report_valid) begin
+        assert (u_env.u_sched.u_dispatch.status_r inside {STATUS_PARAM, STATUS_QPP});
       end
-      if (u_sched.u_load.o_report_valid) begin
-        assert (u_sched.u_load.status_r inside {STATUS_AXI_LLR_RD, STATUS_AXI_SB_RD,
-                                                STATUS_AXI_SB_WR});
+      if (u_env.u_sched.u_load.o_report_valid) begin
+        assert (u_env.u_sched.u_load.status_r inside {STATUS_AXI_LLR_RD, STATUS_AXI_SB_RD,
+                                                      STATUS_AXI_SB_WR});
       end
-      if (u_sched.u_encode.o_report_valid) begin
-        assert (u_sched.u_encode.status_r inside {STATUS_OK, STATUS_AXI_ENC_RD, STATUS_AXI_ENC_WR});
+      if (u_env.u_sched.u_encode.o_report_valid) begin
+        assert (u_env.u_sched.u_encode.status_r inside {STATUS_OK, STATUS_AXI_ENC_RD,
+                                                        STATUS_AXI_ENC_WR});
       end
-      if (u_sched.u_decode.o_out_valid) begin
-        assert (u_sched.u_decode.result_r.status inside {STATUS_OK, STATUS_COLLISION});
-        assert (u_sched.u_decode.result_r.status != STATUS_OK || u_sched.u_decode.result_r.has_buf);
+      if (u_env.u_sched.u_decode.o_out_valid) begin
+        assert (u_env.u_sched.u_decode.result_r.status inside {STATUS_OK, STATUS_COLLISION});
+        assert (u_env.u_sched.u_decode.result_r.status != STATUS_OK ||
+                u_env.u_sched.u_decode.result_r.has_buf);
       end
       if (holds[4]) begin
-        assert (u_sched.u_output.job_r.status inside {STATUS_OK, STATUS_COLLISION});
-        assert (u_sched.u_output.job_r.status != STATUS_OK || u_sched.u_output.job_r.has_buf);
+        assert (u_env.u_sched.u_output.job_r.status inside {STATUS_OK, STATUS_COLLISION});
+        assert (u_env.u_sched.u_output.job_r.status != STATUS_OK ||
+                u_env.u_sched.u_output.job_r.has_buf);
       end
 
       // Older jobs are further down the pipeline: output, decode, load, dispatch, with the
@@ -782,10 +609,10 @@ module stn_order_formal
       if (holds[0]) begin
         assert (held_slot[0] == RING_SLOT_W'(next_index_r - 1'b1));
       end
-      if (u_sched.u_load.o_halt_risk) begin
+      if (u_env.u_sched.u_load.o_halt_risk) begin
         assert (holds[1] && held_slot[1] == RING_SLOT_W'(next_index_r - 1'b1));
       end
-      if (u_sched.report_valid_r && u_sched.report_r.halt) begin
+      if (u_env.u_sched.report_valid_r && u_env.u_sched.report_r.halt) begin
         assert (held_slot[5] == RING_SLOT_W'(next_index_r - 1'b1));
       end
 

@@ -35,9 +35,6 @@ module stn_own_formal
     input logic            i_write_error
 );
 
-  localparam int unsigned WAIT_W = 3;
-  localparam int unsigned UNIT_MAX = 4;  // cycles a rate-recovery or encoder run may take
-  localparam int unsigned HANDSHAKE_MAX = 2;  // cycles READY or done may wait
   localparam int unsigned LLR_LATENCY = 2;  // LLRMEM_RD_LATENCY
 
   // Initial values are allowed here because the harness is never synthesized
@@ -73,26 +70,6 @@ module stn_own_formal
 
   // ---------------------------------------------------------------
   // UNITS UNDER PROOF
-  logic cmpl_valid;
-  cmpl_t cmpl;
-  logic [SLOT_W-1:0] cmpl_slot;
-
-  // Rate recovery
-  logic ratedm_clk_en;
-  logic load_start;
-  desc_t load_desc;
-  logic load_done;
-  status_e load_status;
-  logic load_first_fetch;
-
-  // Encoder
-  logic enc_clk_en;
-  logic enc_start;
-  desc_t enc_desc;
-  logic enc_done;
-  status_e enc_status;
-  logic enc_first_fetch;
-
   // QPP generator
   logic qpp_setup;
   logic [K_W-1:0] qpp_k;
@@ -181,43 +158,28 @@ module stn_own_formal
   logic acc_sweep_rd;
   logic acc_out_rd;
 
-  // Decoded-bit stream
-  logic dec_cmd_valid;
-  logic dec_cmd_ready;
-  logic [AXI_ADDR_W-1:0] dec_cmd_addr;
-  logic [DMA_BYTES_W-1:0] dec_cmd_bytes;
-  logic dec_valid;
-  logic dec_ready;
-  logic [AXI_DATA_W-1:0] dec_data;
-  logic dec_done;
-  logic dec_err;
-
-  stn_sched u_sched (
+  stn_sched_env u_env (
       .i_clk               (i_clk),
       .i_rst_n             (rst_n),
+      .i_load_finish       (i_load_finish),
+      .i_load_error        (i_load_error),
+      .i_load_fetch        (i_load_fetch),
+      .i_enc_finish        (i_enc_finish),
+      .i_enc_error         (i_enc_error),
+      .i_enc_fetch         (i_enc_fetch),
+      .i_cmd_ready         (i_cmd_ready),
+      .i_dec_ready         (i_dec_ready),
+      .i_write_finish      (i_write_finish),
+      .i_write_error       (i_write_error),
       .i_desc_valid        (desc_valid),
       .o_desc_ready        (desc_ready),
       .i_desc              (desc),
       .i_desc_slot         (desc_slot),
-      .o_cmpl_valid        (cmpl_valid),
+      .o_cmpl_valid        (),
       .i_cmpl_ready        (1'b1),
-      .o_cmpl              (cmpl),
-      .o_cmpl_slot         (cmpl_slot),
-      .o_ratedm_clk_en     (ratedm_clk_en),
-      .o_load_start        (load_start),
-      .o_load_desc         (load_desc),
-      .i_load_done         (load_done),
-      .i_load_status       (load_status),
-      .i_load_first_fetch  (load_first_fetch),
-      .i_load_busy         (1'b0),
+      .o_cmpl              (),
+      .o_cmpl_slot         (),
       .i_perm              ('0),
-      .o_enc_clk_en        (enc_clk_en),
-      .o_enc_start         (enc_start),
-      .o_enc_desc          (enc_desc),
-      .i_enc_done          (enc_done),
-      .i_enc_status        (enc_status),
-      .i_enc_first_fetch   (enc_first_fetch),
-      .i_enc_busy          (1'b0),
       .o_qpp_setup         (qpp_setup),
       .o_qpp_k             (qpp_k),
       .o_qpp_f1            (qpp_f1),
@@ -226,13 +188,8 @@ module stn_own_formal
       .o_qpp_interleave    (qpp_interleave),
       .o_qpp_fwd_start     (qpp_fwd_start),
       .o_qpp_fwd_step      (qpp_fwd_step),
-      .i_qpp_fwd_row       ('0),
-      .i_qpp_fwd_row_nat   ('0),
-      .i_qpp_fwd_bank      ('0),
       .o_qpp_bwd_start     (qpp_bwd_start),
       .o_qpp_bwd_step      (qpp_bwd_step),
-      .i_qpp_bwd_row       ('0),
-      .i_qpp_bwd_bank      ('0),
       .i_qpp_collision     (qpp_collision),
       .o_llr_load_set      (llr_load_set),
       .o_llr_dec_set       (llr_dec_set),
@@ -299,17 +256,7 @@ module stn_own_formal
       .o_stop_out_ready    (stop_out_ready),
       .i_stop_out_data     (stop_out_data),
       .i_stop_out_last     (stop_out_last),
-      .i_stop_out_done     (stop_out_done),
-      .o_dec_cmd_valid     (dec_cmd_valid),
-      .i_dec_cmd_ready     (dec_cmd_ready),
-      .o_dec_cmd_addr      (dec_cmd_addr),
-      .o_dec_cmd_bytes     (dec_cmd_bytes),
-      .o_dec_valid         (dec_valid),
-      .i_dec_ready         (dec_ready),
-      .o_dec_data          (dec_data),
-      .i_dec_done          (dec_done),
-      .i_dec_err           (dec_err),
-      .i_acc               ('0)
+      .i_stop_out_done     (stop_out_done)
   );
 
   stn_stop u_stop (
@@ -401,7 +348,7 @@ module stn_own_formal
   logic siso_active_r;
   logic siso_outputs_left;
 
-  assign siso_outputs_left = u_sched.u_decode.out_left_r != '0;
+  assign siso_outputs_left = u_env.u_sched.u_decode.out_left_r != '0;
   assign siso_out_valid = siso_active_r && siso_outputs_left && i_siso_out;
   assign siso_done = siso_active_r && !siso_outputs_left && i_siso_done;
   assign siso_out = {LANES{i_siso_data}};
@@ -417,90 +364,6 @@ module stn_own_formal
   end
 
   // ---------------------------------------------------------------
-  // RATE RECOVERY AND ENCODER
-  // Each run ends 1 to UNIT_MAX cycles after its start pulse, with any status the unit can give
-  logic load_running_r;
-  logic [WAIT_W-1:0] load_count_r = '0;
-  logic enc_running_r;
-  logic [WAIT_W-1:0] enc_count_r = '0;
-
-  assign load_done = load_running_r && (i_load_finish || load_count_r == WAIT_W'(UNIT_MAX - 1));
-  assign load_first_fetch = load_running_r && i_load_fetch;
-  assign enc_done = enc_running_r && (i_enc_finish || enc_count_r == WAIT_W'(UNIT_MAX - 1));
-  assign enc_first_fetch = enc_running_r && i_enc_fetch;
-
-  always_comb begin
-    unique case (i_load_error)
-      2'd1: load_status = STATUS_AXI_LLR_RD;
-      2'd2: load_status = STATUS_AXI_SB_RD;
-      2'd3: load_status = STATUS_AXI_SB_WR;
-      default: load_status = STATUS_OK;
-    endcase
-    unique case (i_enc_error)
-      2'd1: enc_status = STATUS_AXI_ENC_RD;
-      2'd2: enc_status = STATUS_AXI_ENC_WR;
-      default: enc_status = STATUS_OK;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      load_running_r <= 1'b0;
-      enc_running_r  <= 1'b0;
-    end else begin
-      if (load_start) begin
-        load_running_r <= 1'b1;
-      end else if (load_done) begin
-        load_running_r <= 1'b0;
-      end
-      if (enc_start) begin
-        enc_running_r <= 1'b1;
-      end else if (enc_done) begin
-        enc_running_r <= 1'b0;
-      end
-    end
-    load_count_r <= load_start ? '0 : load_count_r + WAIT_W'(load_running_r);
-    enc_count_r  <= enc_start ? '0 : enc_count_r + WAIT_W'(enc_running_r);
-  end
-
-  // ---------------------------------------------------------------
-  // DECODED-BIT PATH
-  // Decoded-bit stream: READY within HANDSHAKE_MAX cycles, done within HANDSHAKE_MAX cycles
-  // of the last beat, or at any time with an error
-  logic [WAIT_W-1:0] cmd_wait_r = '0;
-  logic [WAIT_W-1:0] data_wait_r = '0;
-  logic [WAIT_W-1:0] done_wait_r = '0;
-  logic stream_open_r;
-  logic data_done_r;
-
-  assign dec_cmd_ready = i_cmd_ready || cmd_wait_r == WAIT_W'(HANDSHAKE_MAX);
-  assign dec_ready = i_dec_ready || data_wait_r == WAIT_W'(HANDSHAKE_MAX);
-  assign dec_err = i_write_error;
-  assign dec_done = stream_open_r &&
-      (i_write_error || (data_done_r && (i_write_finish || done_wait_r == WAIT_W'(HANDSHAKE_MAX))));
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      stream_open_r <= 1'b0;
-      data_done_r   <= 1'b0;
-    end else begin
-      if (dec_cmd_valid && dec_cmd_ready) begin
-        stream_open_r <= 1'b1;
-      end else if (dec_done) begin
-        stream_open_r <= 1'b0;
-      end
-      if (dec_done) begin
-        data_done_r <= 1'b0;
-      end else if (dec_valid && dec_ready && stop_out_last) begin
-        data_done_r <= 1'b1;
-      end
-    end
-    cmd_wait_r  <= (dec_cmd_valid && !dec_cmd_ready) ? cmd_wait_r + 1'b1 : '0;
-    data_wait_r <= (dec_valid && !dec_ready) ? data_wait_r + 1'b1 : '0;
-    done_wait_r <= (stream_open_r && data_done_r && !dec_done) ? done_wait_r + 1'b1 : '0;
-  end
-
-  // ---------------------------------------------------------------
   // OWNERS
   // Each owner is read from the registers of the stage that uses the buffer or set
   localparam int unsigned HARD_OWNERS = 6;
@@ -510,27 +373,27 @@ module stn_own_formal
   logic reads_in_flight;
   logic [1:0][HARD_OWNERS-1:0] hard_owner;
 
-  assign load_owns = u_sched.u_load.state_r inside {3'd2, 3'd3} || load_running_r;
-  assign decode_owns = u_sched.u_decode.state_r != '0;
+  assign load_owns = u_env.u_sched.u_load.state_r inside {3'd2, 3'd3} || u_env.load_running_r;
+  assign decode_owns = u_env.u_sched.u_decode.state_r != '0;
   assign reads_in_flight = llr_rd_valid || (llr_return != '0);
 
   for (genvar b = 0; b < 2; b++) begin : g_hard
     // running half-iteration
-    assign hard_owner[b][0] = u_sched.u_decode.state_r inside {3'd3, 3'd4} &&
-        u_sched.u_decode.buf_r == 1'(b);
+    assign hard_owner[b][0] = u_env.u_sched.u_decode.state_r inside {3'd3, 3'd4} &&
+        u_env.u_sched.u_decode.buf_r == 1'(b);
     // sweep queue
     assign hard_owner[b][1] = u_stop.queue_valid_r[0] && u_stop.queue_r[0].buffer == 1'(b);
     assign hard_owner[b][2] = u_stop.queue_valid_r[1] && u_stop.queue_r[1].buffer == 1'(b);
     // stopping verdict on its way to the job's result
-    assign hard_owner[b][3] = decode_owns && u_sched.u_decode.verdict_valid_r &&
-        u_sched.u_decode.verdict_stop_r != STOP_NONE && !u_sched.u_decode.result_has_buf_r &&
-        u_sched.u_decode.verdict_buf_r == 1'(b);
+    assign hard_owner[b][3] = decode_owns && u_env.u_sched.u_decode.verdict_valid_r &&
+        u_env.u_sched.u_decode.verdict_stop_r != STOP_NONE &&
+        !u_env.u_sched.u_decode.result_has_buf_r && u_env.u_sched.u_decode.verdict_buf_r == 1'(b);
     // output buffer of the decoded job
-    assign hard_owner[b][4] = decode_owns && u_sched.u_decode.result_has_buf_r &&
-        u_sched.u_decode.result_buf_r == 1'(b);
+    assign hard_owner[b][4] = decode_owns && u_env.u_sched.u_decode.result_has_buf_r &&
+        u_env.u_sched.u_decode.result_buf_r == 1'(b);
     // decoded-bit read-out
-    assign hard_owner[b][5] = u_sched.u_output.state_r == 2'd1 &&
-        u_sched.u_output.read_pending_r && u_sched.u_output.job_r.hd_buf == 1'(b);
+    assign hard_owner[b][5] = u_env.u_sched.u_output.state_r == 2'd1 &&
+        u_env.u_sched.u_output.read_pending_r && u_env.u_sched.u_output.job_r.hd_buf == 1'(b);
   end
 
   // ---------------------------------------------------------------
@@ -595,27 +458,27 @@ module stn_own_formal
 
   logic stopping_verdict;
 
-  assign stopping_verdict = u_sched.u_decode.verdict_valid_r &&
-      u_sched.u_decode.verdict_stop_r != STOP_NONE;
+  assign stopping_verdict = u_env.u_sched.u_decode.verdict_valid_r &&
+      u_env.u_sched.u_decode.verdict_stop_r != STOP_NONE;
 
   always_ff @(posedge i_clk) begin
     if (rst_n && CHECK_LLR) begin
-      if (u_sched.u_load.state_r inside {3'd2, 3'd3}) begin
+      if (u_env.u_sched.u_load.state_r inside {3'd2, 3'd3}) begin
         assert (llr_load_set != llr_dec_set);
       end
-      if (load_running_r || u_sched.u_load.start_r) begin
-        assert (u_sched.u_load.state_r == 3'd2);
+      if (u_env.load_running_r || u_env.u_sched.u_load.start_r) begin
+        assert (u_env.u_sched.u_load.state_r == 3'd2);
       end
-      assert (int'(u_sched.u_decode.inflight_r) == int'(llr_return[0]) + int'(llr_return[1]));
+      assert (int'(u_env.u_sched.u_decode.inflight_r) == int'(llr_return[0]) + int'(llr_return[1]));
       if (llr_return != '0) begin
-        assert (u_sched.u_decode.state_r inside {3'd4, 3'd6});
+        assert (u_env.u_sched.u_decode.state_r inside {3'd4, 3'd6});
       end
     end
 
     // The permutation check runs only for the job in its check state
-    if (rst_n && (u_sched.u_dispatch.u_qpp_check.busy_r || u_sched.u_dispatch.u_qpp_check.done_r))
-    begin
-      assert (u_sched.u_dispatch.state_r == 3'd3);
+    if (rst_n && (u_env.u_sched.u_dispatch.u_qpp_check.busy_r ||
+                  u_env.u_sched.u_dispatch.u_qpp_check.done_r)) begin
+      assert (u_env.u_sched.u_dispatch.state_r == 3'd3);
     end
 
     if (rst_n && CHECK_HARD) begin
@@ -625,8 +488,8 @@ module stn_own_formal
         assert ((u_stop.buf_state_r[b] == BUF_OUTPUT) ==
                 (hard_owner[b][3] || hard_owner[b][4] || hard_owner[b][5]));
       end
-      if (u_sched.u_decode.live_r || u_sched.u_decode.wr_valid_r) begin
-        assert (u_sched.u_decode.state_r == 3'd4);
+      if (u_env.u_sched.u_decode.live_r || u_env.u_sched.u_decode.wr_valid_r) begin
+        assert (u_env.u_sched.u_decode.state_r == 3'd4);
       end
       if (u_stop.queue_valid_r[1]) begin
         assert (u_stop.queue_valid_r[0]);
@@ -649,18 +512,18 @@ module stn_own_formal
       if (stopping_verdict) begin
         assert (u_stop.queue_valid_r == '0);
       end else begin
-        assert (int'(u_sched.u_decode.pending_r) ==
-                $countones(u_stop.queue_valid_r) + int'(u_sched.u_decode.verdict_valid_r));
+        assert (int'(u_env.u_sched.u_decode.pending_r) ==
+                $countones(u_stop.queue_valid_r) + int'(u_env.u_sched.u_decode.verdict_valid_r));
       end
-      if (decode_owns && u_sched.u_decode.result_has_buf_r) begin
+      if (decode_owns && u_env.u_sched.u_decode.result_has_buf_r) begin
         assert (u_stop.queue_valid_r == '0 && !stopping_verdict);
-        assert (u_sched.u_decode.state_r inside {3'd6, 3'd7});
+        assert (u_env.u_sched.u_decode.state_r inside {3'd6, 3'd7});
       end
       if (u_stop.queue_valid_r != '0) begin
-        assert (u_sched.u_decode.state_r inside {3'd2, 3'd3, 3'd4, 3'd5, 3'd6});
+        assert (u_env.u_sched.u_decode.state_r inside {3'd2, 3'd3, 3'd4, 3'd5, 3'd6});
       end
       if (u_stop.out_active_r) begin
-        assert (u_sched.u_output.state_r == 2'd1 && u_sched.u_output.read_pending_r);
+        assert (u_env.u_sched.u_output.state_r == 2'd1 && u_env.u_sched.u_output.read_pending_r);
       end
 
       // Readers of stn_stop work only for an active sweep or read-out
@@ -670,9 +533,9 @@ module stn_own_formal
       if (u_stop.u_packer.beat_valid_r) begin
         assert (u_stop.u_packer.beat_last_r == !u_stop.u_out_reader.busy_r);
       end
-      if (u_sched.u_output.state_r == 2'd1 && u_sched.u_output.read_pending_r &&
-          !u_sched.u_output.start_r) begin
-        assert (u_stop.out_active_r && u_stop.out_buf_r == u_sched.u_output.job_r.hd_buf);
+      if (u_env.u_sched.u_output.state_r == 2'd1 && u_env.u_sched.u_output.read_pending_r &&
+          !u_env.u_sched.u_output.start_r) begin
+        assert (u_stop.out_active_r && u_stop.out_buf_r == u_env.u_sched.u_output.job_r.hd_buf);
       end
     end
   end
@@ -688,14 +551,15 @@ module stn_own_formal
 
     // Cases the proofs must reach
     if (rst_n && COVER) begin
-      cover (load_running_r && decode_owns && u_sched.u_decode.state_r == 3'd4);
+      cover (u_env.load_running_r && decode_owns && u_env.u_sched.u_decode.state_r == 3'd4);
       cover (hard_owner[0][0] && hard_owner[1][5]);
       cover (hard_owner[1][0] && hard_owner[0][1]);
       cover (u_stop.queue_valid_r == 2'b11);
       cover (stop_verdict_valid && stop_verdict_stop != STOP_NONE && stop_hi_done);
-      cover (u_sched.u_decode.abort && hard_owner[stop_abort_buf][0]);
-      cover (u_sched.u_output.state_r == 2'd1 && u_sched.u_output.job_r.status != STATUS_OK &&
-             u_sched.u_output.read_pending_r);
+      cover (u_env.u_sched.u_decode.abort && hard_owner[stop_abort_buf][0]);
+      cover (u_env.u_sched.u_output.state_r == 2'd1 &&
+             u_env.u_sched.u_output.job_r.status != STATUS_OK &&
+             u_env.u_sched.u_output.read_pending_r);
     end
 
     if (rst_n && CHECK_HARD) begin
