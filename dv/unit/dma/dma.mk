@@ -15,7 +15,7 @@ TESTS += test-dma
 
 $(DMA_SIM): $(DMA_RTL) $(DMA_TB) dv/unit/dma/dma.mk
 	@mkdir -p $(DMA_BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 0 --timescale 1ns/1ps -Wno-UNUSEDPARAM --top-module tb_stn_dma \
+	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 2 --timescale 1ns/1ps -Wno-UNUSEDPARAM --top-module tb_stn_dma \
 	  -Mdir $(DMA_BUILD) -o Vtb_stn_dma $(DMA_RTL) $(DMA_TB) > $(DMA_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(DMA_BUILD)/build.log; exit 1; }
 

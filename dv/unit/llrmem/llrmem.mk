@@ -10,7 +10,7 @@ TESTS += test-llrmem
 $(LLRMEM_TB): $(LLRMEM_SOURCES) rtl/llrmem/llrmem.f dv/unit/llrmem/tb_stn_llrmem.sv dv/unit/llrmem/llrmem.mk \
   $(wildcard dv/model/*.sv dv/model/*.svh)
 	mkdir -p $(LLRMEM_BUILD)/tb
-	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 0 -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 2 -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
 	  --top-module tb_stn_llrmem -Mdir $(LLRMEM_BUILD)/tb \
 	  $(RTL_PKG) -f rtl/prim/prim.f -f rtl/qpp/qpp.f -f rtl/llrmem/llrmem.f \
 	  +incdir+dv/model dv/model/stn_model_pkg.sv dv/unit/llrmem/tb_stn_llrmem.sv

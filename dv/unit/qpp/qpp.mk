@@ -10,7 +10,7 @@ TESTS += test-qpp
 $(QPP_TB): $(QPP_SOURCES) rtl/qpp/qpp.f dv/unit/qpp/tb_stn_qpp.sv dv/unit/qpp/qpp.mk \
   $(wildcard dv/model/*.sv dv/model/*.svh)
 	mkdir -p $(QPP_BUILD)/tb
-	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 0 -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 2 -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
 	  --top-module tb_stn_qpp -Mdir $(QPP_BUILD)/tb \
 	  $(RTL_PKG) -f rtl/qpp/qpp.f +incdir+dv/model dv/model/stn_model_pkg.sv dv/unit/qpp/tb_stn_qpp.sv
 

@@ -12,7 +12,7 @@ TESTS += test-stop
 
 $(STOP_SIM): $(STOP_RTL) $(STOP_TB) rtl/prim/prim.f rtl/stop/stop.f $(STOP_DIR)/stop.mk
 	@mkdir -p $(STOP_BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 0 --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED --top-module tb_stn_stop \
+	$(VERILATOR) $(VFLAGS_COMMON) $(COV_VFLAGS) --binary -j 2 --timescale 1ns/1ps -Wno-WIDTH -Wno-UNUSED --top-module tb_stn_stop \
 	  -Mdir $(STOP_BUILD)/obj -o ../Vtb_stn_stop $(STOP_RTL) $(STOP_TB) > $(STOP_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(STOP_BUILD)/build.log; exit 1; }
 
