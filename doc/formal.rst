@@ -16,7 +16,7 @@ every SymbiYosys work folder written during the run, and at least as many
 tasks as targets must have passed. ``FORMAL_TARGETS`` selects a subset, and
 ``FORMAL_TIMEOUT`` (900 s) limits each of the two targets below. With
 ``FORMAL_TARGETS="formal-qpp formal-order formal-own"`` it passed 9 tasks in
-4 min 35 s on the shared machine described under run times.
+4 min 35 s on the shared machine at a load average near 40.
 
 Scheduler environment
 ---------------------
@@ -263,7 +263,7 @@ Run times
 ~~~~~~~~~
 
 We measured the times below with ``make formal-order`` and
-``make formal-own`` on a shared 8-core machine with a load average near 40.
+``make formal-own`` on a shared 8-core machine with a load average near 24.
 The wall-clock time of each target is what CI waits for, and the process time
 is the solver time that SymbiYosys reports, which is closer to what a free
 machine needs.
@@ -271,14 +271,14 @@ machine needs.
 ============ ========= ========== =============
 target       task      wall clock process time
 ============ ========= ========== =============
-formal-order order     2 min 25 s 45 s
-formal-order head      2 min 11 s 41 s
-formal-order age       2 min 40 s 1 min 31 s
-formal-order cover     2 min 37 s 1 min 27 s
-formal-order (target)  2 min 43 s
-formal-own   own       18 s       7 s
-formal-own   cover     51 s       35 s
-formal-own   (target)  52 s
+formal-order order     20 s       18 s
+formal-order head      38 s       39 s
+formal-order age       26 s       22 s
+formal-order cover     1 min 4 s  1 min 13 s
+formal-order (target)  1 min 5 s
+formal-own   own       5 s        4 s
+formal-own   cover     20 s       20 s
+formal-own   (target)  20 s
 ============ ========= ========== =============
 
 The tasks of a target run in parallel. The run times of the other targets are
@@ -298,6 +298,11 @@ Limits
   reset tests.
 * The cut points and free RAM data only widen the behaviour, so a property
   proved here also holds for the real logic behind them.
+* The QPP row and bank inputs of ``stn_sched`` are tied to zero in both
+  harnesses, so every LLR and hard-decision access of a proof uses one
+  address. Of all the assertions, only the single-port rule of the
+  hard-decision RAMs in the ownership harness depends on one of them (the
+  bank).
 * ``read_slang`` keeps an ``anyseq`` attribute on a declaration but makes no
   free value of it, so both scripts run ``setundef -undriven -anyseq`` before
   ``prep``. Without it, the undriven nets were folded to constants.
