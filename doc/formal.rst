@@ -31,8 +31,9 @@ connections and one model of the units around it:
 * The decoded-bit write stream waits at most two cycles (``HANDSHAKE_MAX``)
   before it takes its command or a beat, and ends at most three cycles after
   the last beat, or at any time with an error.
-* The QPP lane outputs and the RAM access events are tied to zero, and the
-  busy inputs of rate recovery and the encoder are low.
+* The QPP row and bank inputs are free in every cycle. The RAM access events
+  are tied to zero, and the busy inputs of rate recovery and the encoder are
+  low.
 
 Every choice of these models enters through a port of ``stn_sched_env``,
 which the harness drives from one of its own inputs, so nothing in the
@@ -298,11 +299,6 @@ Limits
   reset tests.
 * The cut points and free RAM data only widen the behaviour, so a property
   proved here also holds for the real logic behind them.
-* The QPP row and bank inputs of ``stn_sched`` are tied to zero in both
-  harnesses, so every LLR and hard-decision access of a proof uses one
-  address. Of all the assertions, only the single-port rule of the
-  hard-decision RAMs in the ownership harness depends on one of them (the
-  bank).
 * ``read_slang`` keeps an ``anyseq`` attribute on a declaration but makes no
   free value of it, so both scripts run ``setundef -undriven -anyseq`` before
   ``prep``. Without it, the undriven nets were folded to constants.

@@ -35,7 +35,14 @@ module stn_order_formal
     input logic       i_cmd_ready,
     input logic       i_dec_ready,
     input logic       i_write_finish,
-    input logic       i_write_error
+    input logic       i_write_error,
+
+    // QPP ADDRESSES
+    input logic [ROW_W-1:0]             i_qpp_fwd_row,
+    input logic [ROW_W-1:0]             i_qpp_fwd_row_nat,
+    input logic [LANES-1:0][BANK_W-1:0] i_qpp_fwd_bank,
+    input logic [ROW_W-1:0]             i_qpp_bwd_row,
+    input logic [LANES-1:0][BANK_W-1:0] i_qpp_bwd_bank
 );
 
   localparam int unsigned RING_SLOT_W = $clog2(SLOTS);
@@ -193,6 +200,11 @@ module stn_order_formal
       .o_qpp_fwd_step      (),
       .o_qpp_bwd_start     (),
       .o_qpp_bwd_step      (),
+      .i_qpp_fwd_row       (i_qpp_fwd_row),
+      .i_qpp_fwd_row_nat   (i_qpp_fwd_row_nat),
+      .i_qpp_fwd_bank      (i_qpp_fwd_bank),
+      .i_qpp_bwd_row       (i_qpp_bwd_row),
+      .i_qpp_bwd_bank      (i_qpp_bwd_bank),
       .i_qpp_collision     (1'b0),
       .o_llr_load_set      (),
       .o_llr_dec_set       (),
