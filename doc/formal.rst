@@ -16,18 +16,45 @@ every SymbiYosys work folder written during the run, and at least as many
 tasks as targets must have passed. ``FORMAL_TARGETS`` selects a subset, and
 ``FORMAL_TIMEOUT`` (900 s) limits each of the two targets below. With
 ``FORMAL_TARGETS="formal-qpp formal-order formal-own"`` it passed 9 tasks in
-4 min 35 s on the shared machine described under run times.
+4 min 35 s on the shared machine at a load average near 40.
+
+Scheduler environment
+---------------------
+
+The job-order and ownership harnesses both instance ``stn_sched_env`` from
+``dv/formal/common/``, so the two proofs run ``stn_sched`` with one set of
+connections and one model of the units around it:
+
+* Rate recovery ends 1 to 4 cycles (``UNIT_MAX``) after its start pulse with
+  ``STATUS_OK`` or any of its three AXI errors. The encoder does the same
+  with its two.
+* The decoded-bit write stream waits at most two cycles (``HANDSHAKE_MAX``)
+  before it takes its command or a beat, and ends at most three cycles after
+  the last beat, or at any time with an error.
+* The QPP row and bank inputs are free in every cycle. The RAM access events
+  are tied to zero, and the busy inputs of rate recovery and the encoder are
+  low.
+
+Every choice of these models enters through a port of ``stn_sched_env``,
+which the harness drives from one of its own inputs, so nothing in the
+environment relies on an ``anyseq`` attribute (see Limits). The harness
+connects the descriptor and completion ports, the column table and the QPP,
+memory, engine and stopping-unit ports of ``stn_sched`` to its own models.
+The same folder holds the free models of ``stn_qpp_check``, the access
+counters and the single-port RAM wrapper, which both scripts read.
 
 Job order
 ---------
 
 ``make formal-order`` runs ``dv/formal/order/order.sby``. The harness
 ``stn_order_formal`` holds ``stn_csr`` with four ring slots (``SLOTS = 4``) and
-``stn_sched`` with its dispatch, load, encode and output stages and its report
-register. Only the decode stage is replaced, by a free stage with the ports
-of ``stn_sched_decode``. Four slots keep the proof small. The ring rules
-and the slot state of ``stn_csr`` work the same at every size, and four jobs
-can be in flight at once, one each in dispatch, load, decode and output.
+the scheduler environment, in which ``stn_sched`` keeps its dispatch, load,
+encode and output stages and its report register. Only the decode stage is
+replaced, by a free stage with the ports of ``stn_sched_decode``, so the
+harness ties the memory, engine and stopping-unit inputs of ``stn_sched`` to
+idle values. Four slots keep the proof small. The ring rules and the slot
+state of ``stn_csr`` work the same at every size, and four jobs can be in
+flight at once, one each in dispatch, load, decode and output.
 
 Environment
 ~~~~~~~~~~~
@@ -43,15 +70,13 @@ Environment
   is possible.
 * ``stn_qpp_check`` answers 2 to 12 cycles after its start with either
   verdict. The unit itself answers after 12.
-* Rate recovery ends 1 to 4 cycles after its start pulse with ``STATUS_OK``
-  or any of its three AXI errors. The encoder does the same with its two.
+* Rate recovery, the encoder and the decoded-bit write stream are those of
+  the scheduler environment.
 * The decode stage keeps a job 1 to 4 cycles, with free busy flag and cycles
   left, and hands it on with ``STATUS_OK`` and an output buffer or with
   ``STATUS_COLLISION``.
 * The decoded-bit read-out gives one or two beats, each after at most two
-  idle cycles and held until taken. The write stream waits at most two cycles
-  before it takes its command or a beat, and ends at most three cycles after
-  the last beat, or at any time with an error.
+  idle cycles and held until taken.
 * The access counters are replaced by zeros.
 
 The harness follows every job from its descriptor handshake by ring index,
@@ -129,8 +154,9 @@ Exclusive ownership
 -------------------
 
 ``make formal-own`` runs ``dv/formal/own/own.sby``. The harness
-``stn_own_formal`` holds the whole ``stn_sched``, including the real decode
-stage, and ``stn_stop`` with its buffer states and sweep queue.
+``stn_own_formal`` holds the scheduler environment, with the whole
+``stn_sched`` including the real decode stage, and ``stn_stop`` with its
+buffer states and sweep queue.
 
 Environment
 ~~~~~~~~~~~
@@ -138,8 +164,9 @@ Environment
 * Descriptors of any content arrive at the dispatch port and are held until
   taken. The range checks, the load estimate and the decode stage's cycles
   left are cut points.
-* ``stn_qpp_check``, rate recovery, the encoder, the decoded-bit stream and the
-  access counters are free as in the order harness.
+* Rate recovery, the encoder and the decoded-bit write stream are those of
+  the scheduler environment. ``stn_qpp_check`` and the access counters are
+  free as in the order harness.
 * The QPP setup ends at any time after its pulse, and a bank collision may be
   flagged in any cycle.
 * LLR reads return after two cycles. A write may wait in the holding register,
@@ -237,7 +264,7 @@ Run times
 ~~~~~~~~~
 
 We measured the times below with ``make formal-order`` and
-``make formal-own`` on a shared 8-core machine with a load average near 40.
+``make formal-own`` on a shared 8-core machine with a load average near 24.
 The wall-clock time of each target is what CI waits for, and the process time
 is the solver time that SymbiYosys reports, which is closer to what a free
 machine needs.
@@ -245,14 +272,14 @@ machine needs.
 ============ ========= ========== =============
 target       task      wall clock process time
 ============ ========= ========== =============
-formal-order order     2 min 25 s 45 s
-formal-order head      2 min 11 s 41 s
-formal-order age       2 min 40 s 1 min 31 s
-formal-order cover     2 min 37 s 1 min 27 s
-formal-order (target)  2 min 43 s
-formal-own   own       18 s       7 s
-formal-own   cover     51 s       35 s
-formal-own   (target)  52 s
+formal-order order     20 s       18 s
+formal-order head      38 s       39 s
+formal-order age       26 s       22 s
+formal-order cover     1 min 4 s  1 min 13 s
+formal-order (target)  1 min 5 s
+formal-own   own       5 s        4 s
+formal-own   cover     20 s       20 s
+formal-own   (target)  20 s
 ============ ========= ========== =============
 
 The tasks of a target run in parallel. The run times of the other targets are
