@@ -377,13 +377,15 @@ Netlist tests
 
 ``make gls`` runs two tests on ``build/syn/stn_top.v`` from ``make synth``,
 both in Icarus Verilog with the PDK's cell models
-(``sg13g2_stdcell/verilog``, compiled with ``-gno-specify``) and SRAM models
-(``sg13g2_sram/verilog`` with ``FUNCTIONAL``). Neither runs in CI.
+(``sg13g2_stdcell/verilog``, compiled with ``-gno-specify``), its own
+sequential primitives (``sg13g2_udp.v``) and its SRAM models
+(``sg13g2_sram/verilog`` with ``FUNCTIONAL``). No initial value is set
+anywhere, so every flop, latch and memory word starts at X in both tests.
+Neither runs in CI.
 
-``make gls-reset`` (``dv/gls/stn_gls_reset_tb.sv``) starts the netlist with
-every flop, latch and memory word at X and no initial value anywhere. It
-holds the reset for 16 cycles with every other input idle, then checks for
-200 cycles that none of these outputs is X or Z:
+``make gls-reset`` (``dv/gls/stn_gls_reset_tb.sv``) holds the reset for 16
+cycles with every other input idle, then checks for 200 cycles that none of
+these outputs is X or Z:
 
 * the AXI4-Lite ``AWREADY``, ``WREADY``, ``BVALID``, ``ARREADY`` and
   ``RVALID``,
@@ -405,35 +407,33 @@ model as in every top-level test. With ``+GLS_STIMULUS`` and
 ``+GLS_EXPECT`` the test also writes every input of the block on every
 cycle, and the model's values of every decoded byte, soft-buffer byte,
 encoded byte and completion word. ``dv/gls/stn_gls_replay_tb.sv`` feeds the
-recorded inputs to the netlist cycle by cycle, keeps the bytes of every
-AXI4 write burst in a memory image, and at the end compares each of the
-model's bytes with the image. It compares every AXI4-Lite read of a
-completion word with the model, exactly, except the cycle count (above
-zero) and the dropped-access counter (within the model's bound), as the
-scoreboard does. It also fails on X or Z on the eleven control outputs after
-the reset. The inputs are the testbench's, not a reply to the netlist, so
-any cycle where the netlist differs from the RTL breaks the handshakes and
-shows up as missing or wrong bytes.
+recorded inputs to the netlist cycle by cycle, from X and through the same
+10 cycles of reset as the testbench. It keeps the bytes of every AXI4 write
+burst in a memory image, and at the end compares each of the model's bytes
+with the image. It compares every AXI4-Lite read of a completion word with
+the model, exactly, except the cycle count (above zero) and the
+dropped-access counter (within the model's bound), as the scoreboard does.
+It also fails on X or Z on the eleven control outputs after the reset. The
+inputs are the testbench's, not a reply to the netlist, so any cycle where
+the netlist differs from the RTL breaks the handshakes and shows up as
+missing or wrong bytes.
 
-Two things differ from a test of the class-based testbench on the netlist:
+Note that the 4-state cell models can hold a register without reset at X
+even where every start value gives a known result. This happens when the
+logic that synthesis builds for its D input reads the register's own value
+on two paths that cancel. ``k0_sum_r`` of ``stn_ratedm`` is reset for this
+reason, although it is loaded before it is used. It steers the ``ST_K0``
+state, and without its reset the replay failed in the first decode job at
+cycle 410, where bit 14 stayed X and the X reached the state register of
+``stn_ratedm`` and the AXI4 valids.
 
-* The flops of this test start at 0, a state the block may power up in. The
-  PDK's primitives are copied into ``build/gls`` with an ``initial`` value on
-  each sequential primitive and two rows added to the flop's table that hold
-  its state when its data changes or its clock falls from X, because the
-  events at time 0 would otherwise set every flop back to X. The memories
-  start at X. From X, the first decode job fails at cycle 410: the D logic
-  that synthesis built for ``k0_sum_r[14]`` of ``stn_ratedm``, a register
-  without reset that is loaded with 0 before it is used, reads the
-  register's own value on two paths that cancel. Any start value gives 0
-  there, but the 4-state models give X, and the X reaches the state register
-  of ``stn_ratedm`` and the AXI4 valids.
-* A Verilator build of the netlist, with the cells written from their
-  Liberty functions by Yosys, was stopped after 43 minutes (3.9 GB) in
-  Verilator's front end, before any C++ was written. Verilating the 15,837
-  cells of ``stn_qpp`` alone gave 8.8 MB of C++, so the whole block would
-  give about 200 MB. This does not fit the time of a release check on this
-  machine, so the model's values are carried to Icarus through files.
+The replay stands in for a run of the class-based testbench on the netlist.
+A Verilator build of the netlist, with the cells written from their
+Liberty functions by Yosys, was stopped after 43 minutes (3.9 GB) in
+Verilator's front end, before any C++ was written. Verilating the 15,837
+cells of ``stn_qpp`` alone gave 8.8 MB of C++, so the whole block would
+give about 200 MB. This does not fit the time of a release check on this
+machine, so the model's values are carried to Icarus through files.
 
 .. list-table::
    :header-rows: 1
@@ -445,23 +445,24 @@ Two things differ from a test of the class-based testbench on the netlist:
    * - control outputs and clock-gate enables after reset from X
      - 11 outputs and 6 enables known for 200 cycles, PASS
      - ``make gls-reset``
-   * - netlist against the model, test ``gls``
+   * - netlist from X against the model, test ``gls``
      - 4,166 cycles, 3,678 bytes and 64 completion words, none wrong, PASS
      - ``make gls-test``
    * - Icarus build and run of the reset test
-     - 0.7 to 2.3 min (4.0 GB) and 0.8 to 1.6 min (1.5 GB)
+     - 0.7 min (4.0 GB) and 0.8 min (1.5 GB)
      - ``make gls-reset``
    * - Icarus build and run of the netlist test
-     - 0.7 to 3.3 min (4.0 GB) and 9.6 to 11 min (1.5 GB)
+     - 0.7 min (4.0 GB) and 8.8 to 9.5 min (1.5 GB)
      - ``make gls-test``
    * - ``make gls``, both tests with their builds
      - 12 min
      - ``make gls``
 
-The times were taken on the loaded machine that ran the layouts, and the
-ranges come from separate runs. ``make gls`` starts from the netlist of
-``make synth`` (17 min here) and the built top-level testbench (8 to 10 min
-with two jobs), and rebuilds them first when they are out of date.
+The times were taken on a machine loaded by layouts and other builds. The
+range of the netlist test comes from two runs on the same netlist.
+``make gls`` starts from the netlist of ``make synth`` (9.0 min with
+``SYN_JOBS=2``) and the built top-level testbench (4.2 min with two jobs),
+and rebuilds them first when they are out of date.
 
 Area by unit
 ------------

@@ -21,30 +21,19 @@ gls: gls-reset gls-test
 # TOP-LEVEL TEST IN ICARUS
 # The class-based testbench runs test gls on the RTL and records every block input and the
 # model's values of every output byte and completion word. The netlist, with the PDK's cell
-# and SRAM models, is fed the same inputs and checked against those values.
+# and SRAM models, starts from X and is fed the same inputs and checked against those values.
 $(GLS_OUT)/stimulus.txt: $(TB_SIM) | syn-pdk
 	@mkdir -p $(GLS_OUT)
 	$(TB_SIM) +TEST=gls +SEED=1 +verilator+seed+1 +verilator+rand+reset+2 +STN_QPP_TABLE=$(TB_QPP) \
 	  +GLS_STIMULUS=$@ +GLS_EXPECT=$(GLS_OUT)/expected.txt > $(GLS_OUT)/gls_rtl.log 2>&1; true
 	@grep -q "^TEST gls SEED 1: PASS" $(GLS_OUT)/gls_rtl.log || { tail -20 $(GLS_OUT)/gls_rtl.log; exit 1; }
 
-# The PDK's sequential primitives start at 0 here, a state the block may power up in. From
-# X, the 4-state models turn reconvergent logic around registers without reset into X where
-# any start value gives a known result (the first is k0_sum_r[14] of stn_ratedm). The flop
-# primitive also gets two rows that hold its state when the data changes or the clock falls
-# from X, because without them the first events at time 0 set every flop back to X.
-$(GLS_OUT)/sg13g2_udp_zero.v: | syn-pdk
+$(GLS_OUT)/replay.vvp: $(GLS_NETLIST) $(GLS_DIR)/stn_gls_replay_tb.sv | syn-pdk
 	@mkdir -p $(GLS_OUT)
-	awk '/^primitive/ { state = 0; flop = $$2 == "ihp_dff_r" } /reg q;/ { state = 1 } \
-	  /^[[:space:]]*table/ && state { print "\tinitial q = 1'"'"'b0;" } { print } \
-	  /^[[:space:]]*table/ && flop { print "\t\t? (x0) ? ? ? : ? : -;"; print "\t\t? ? * ? ? : ? : -;" }' \
-	  $(GLS_CELLS)/verilog/sg13g2_udp.v > $@
-
-$(GLS_OUT)/replay.vvp: $(GLS_NETLIST) $(GLS_DIR)/stn_gls_replay_tb.sv $(GLS_OUT)/sg13g2_udp_zero.v
 	@echo "gls: Icarus build of the netlist test" >> $(GLS_OUT)/times.txt
 	$(GLS_TIME) $(IVERILOG) -g2012 -gno-specify -DFUNCTIONAL -s stn_gls_replay_tb -o $@ \
 	  $(GLS_DIR)/stn_gls_replay_tb.sv $(GLS_NETLIST) $(GLS_CELLS)/verilog/sg13g2_stdcell.v \
-	  $(GLS_OUT)/sg13g2_udp_zero.v $(GLS_SRAM_MODELS) > $(GLS_OUT)/replay_build.log 2>&1 \
+	  $(GLS_CELLS)/verilog/sg13g2_udp.v $(GLS_SRAM_MODELS) > $(GLS_OUT)/replay_build.log 2>&1 \
 	  || { grep -v "sorry: ifnone" $(GLS_OUT)/replay_build.log | tail -20; exit 1; }
 
 gls-test: $(GLS_OUT)/replay.vvp $(GLS_OUT)/stimulus.txt
