@@ -22,6 +22,6 @@ test-sched: $(SCHED_BUILD)/Vtb
 	    > $(SCHED_BUILD)/run_$$seed.log 2>&1 \
 	    || { tail -30 $(SCHED_BUILD)/run_$$seed.log; exit 1; }; \
 	  echo "seed $$seed"; \
-	  grep "^CYCLES\|^HALF_ITERATION\|^LOAD\|^CASES\|passed, .* failed$$" $(SCHED_BUILD)/run_$$seed.log; \
+	  grep "^CYCLES\|^HALF_ITERATION\|^LOAD\|^CASES\|^COVER\|passed, .* failed$$" $(SCHED_BUILD)/run_$$seed.log; \
 	  grep -q "^[0-9]* passed, 0 failed$$" $(SCHED_BUILD)/run_$$seed.log || exit 1; \
 	done

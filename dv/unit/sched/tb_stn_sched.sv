@@ -2,6 +2,7 @@
 module tb_stn_sched;
 
   import stn_pkg::*;
+  import stn_sched_pkg::*;
 
   localparam int unsigned CLK_PERIOD = 16;
   localparam int unsigned PAGE_BYTES = 4096;
@@ -164,8 +165,9 @@ module tb_stn_sched;
   burst_t read_q[$];
   burst_t write_q[$];
   typedef struct {
-    logic [AXI_ID_W-1:0] id;
-    bit                  err;
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    bit                    err;
   } resp_t;
 
   resp_t resp_q[$];
@@ -175,6 +177,13 @@ module tb_stn_sched;
   logic [31:0] watch_hi = '0;
   int unsigned watch_reads = 0;
   int unsigned w_ready_percent = 75;
+  int unsigned r_gap = 0;  // above 0, a read beat is offered once in about r_gap + 1 cycles
+  bit steady = 1'b0;  // every ready and valid high whenever it can be, for repeatable timing
+  bit hold_w = 1'b0;  // WREADY low
+  logic [31:0] hold_read_lo = '1;  // reads from [hold_read_lo, hold_read_hi) get no data
+  logic [31:0] hold_read_hi = '0;
+  logic [31:0] hold_resp_lo = '1;  // write responses of bursts in [hold_resp_lo, hold_resp_hi)
+  logic [31:0] hold_resp_hi = '0;  // wait, and the ones behind them
   int unsigned read_beat;
   int unsigned write_beat;
   int unsigned reads_outstanding;
@@ -213,9 +222,11 @@ module tb_stn_sched;
               reads_outstanding <= READS_OUTSTANDING,
             "AXI read burst rules");
       end
-      axi_arready <= ($urandom_range(3) != 0);
+      axi_arready <= steady || ($urandom_range(3) != 0);
       if (!axi_rvalid || axi_rready) begin
-        if (read_q.size() != 0 && $urandom_range(7) != 0) begin
+        if (read_q.size() != 0 &&
+            !(read_q[0].addr >= hold_read_lo && read_q[0].addr < hold_read_hi) &&
+            (steady || (r_gap == 0 ? $urandom_range(7) != 0 : $urandom_range(r_gap) == 0))) begin
           axi_rvalid <= 1'b1;
           axi_rid <= read_q[0].id;
           axi_rresp <= ((read_q[0].addr + 32'(8 * read_beat)) >> 3 == read_err_addr >> 3) ?
@@ -253,6 +264,7 @@ module tb_stn_sched;
         check(axi_wlast == (write_beat == write_q[0].len), "AXI WLAST on the last beat");
         if (axi_wlast) begin
           resp_q.push_back('{id: write_q[0].id,
+                           addr: write_q[0].addr,
                            err:
                            write_err_addr
                            >=
@@ -278,10 +290,13 @@ module tb_stn_sched;
               (axi_awaddr % PAGE_BYTES) + 8 * (int'(axi_awlen) + 1) <= PAGE_BYTES,
             "AXI write burst rules");
       end
-      axi_awready <= ($urandom_range(3) != 0);
-      axi_wready  <= (write_q.size() != 0) && ($urandom_range(99) < w_ready_percent);
+      axi_awready <= steady || ($urandom_range(3) != 0);
+      axi_wready <= (write_q.size() != 0) && !hold_w &&
+          (steady || ($urandom_range(99) < w_ready_percent));
       if (!axi_bvalid || axi_bready) begin
-        if (resp_q.size() != 0 && $urandom_range(3) != 0) begin
+        if (resp_q.size() != 0 &&
+            !(resp_q[0].addr >= hold_resp_lo && resp_q[0].addr < hold_resp_hi) &&
+            (steady || $urandom_range(3) != 0)) begin
           axi_bvalid <= 1'b1;
           axi_bid <= resp_q[0].id;
           axi_bresp <= resp_q[0].err ? 2'b10 : 2'b00;
@@ -384,6 +399,9 @@ module tb_stn_sched;
     crc_result_e  expect_crc;
     int unsigned  expect_half;
     bit           expect_halt;    // SB_INVALID and HALT
+    bit           encode;
+    bit           check_access;
+    logic [31:0]  expect_access[ACC_COUNTERS];
   } job_t;
 
   job_t jobs[$];  // submitted, not yet completed, in ring order
@@ -394,6 +412,11 @@ module tb_stn_sched;
 
   function automatic int unsigned kpi_of(input int unsigned k);
     return 32 * ((k + 4 + 31) / 32);
+  endfunction
+
+  // Rate 1/3 with every non-null position received once, for decode and encode jobs alike
+  function automatic int unsigned e_of(input int unsigned k);
+    return 3 * (k + 4);
   endfunction
 
   // Random LLRs with both stopping rules off, so the job runs exactly its limit
@@ -419,9 +442,44 @@ module tb_stn_sched;
         expect_stop: STOP_LIMIT,
         expect_crc: CRC_NOT_CHECKED,
         expect_half: 2 * iter,
-        expect_halt: 1'b0
+        expect_halt: 1'b0,
+        encode: 1'b0,
+        check_access: 1'b0,
+        expect_access: '{default: '0}
     };
     return job;
+  endfunction
+
+  // An encode job writes ceil(E / 8) bytes and reports no decoder result
+  function automatic job_t encode_job(input int unsigned k, input int unsigned f1,
+                                      input int unsigned f2);
+    job_t job;
+    job = limit_job(k, f1, f2, 1, 1'b0, 1'b0, STATUS_OK);
+    job.encode = 1'b1;
+    job.expect_stop = STOP_NONE;
+    job.expect_half = 0;
+    return job;
+  endfunction
+
+  // Access counts of a limit job with F = 0, one walk and early state decision off, from the
+  // interface note, section "Access counters"
+  function automatic void expect_limit_access(ref job_t job);
+    int unsigned h;
+    int unsigned nw;
+    int unsigned r;
+    h = job.expect_half;
+    nw = (job.k / LANES + 31) / 32;
+    r = LANES * nw;
+    job.check_access = 1'b1;
+    job.expect_access = '{default: '0};
+    job.expect_access[ACC_LLR_RD] = job.k * (h + h / 2);
+    job.expect_access[ACC_LLR_WR] = 3 * job.k;
+    job.expect_access[ACC_EXTR_RD] = job.k * (h - 1);
+    job.expect_access[ACC_EXTR_WR] = job.k * h;
+    job.expect_access[ACC_METRIC_RD] = job.k * h;
+    job.expect_access[ACC_METRIC_WR] = job.k * h;
+    job.expect_access[ACC_BOUNDARY] = (h >= 2) ? LANES * (nw - 1) * (2 * h - 2) : LANES * (nw - 1);
+    job.expect_access[ACC_HARD] = job.k * h + r + ((job.crc_len > 0) ? h * r : 0);
   endfunction
 
   // The all-zero block at full confidence decides 0 everywhere from the first
@@ -448,7 +506,8 @@ module tb_stn_sched;
     return job;
   endfunction
 
-  task automatic submit(input job_t job);
+  // The ring index is advanced here unless advance is clear, for a caller that times it
+  task automatic submit(input job_t job, input bit advance = 1'b1);
     int unsigned slot;
     int unsigned kpi;
     int unsigned e;
@@ -456,15 +515,20 @@ module tb_stn_sched;
     logic [31:0] words[DESC_WORDS];
     logic [31:0] llr_addr;
 
-    // Rate 1/3 with every non-null position received once
     kpi = kpi_of(job.k);
     ncb = 3 * kpi;
-    e = 3 * (job.k + 4);
+    e = e_of(job.k);
     llr_addr = LLR_BASE + job_count * JOB_STRIDE;
     job.tag = next_tag;
     job.out_addr = OUT_BASE + job_count * JOB_STRIDE;
-    for (int unsigned n = 0; n < e; n++) begin
-      mem[llr_addr+n] = job.zero_block ? 8'd31 : 8'($urandom_range(62)) - 8'd31;
+    if (job.encode) begin
+      for (int unsigned n = 0; n < (job.k + 7) / 8; n++) begin
+        mem[llr_addr+n] = 8'($urandom);
+      end
+    end else begin
+      for (int unsigned n = 0; n < e; n++) begin
+        mem[llr_addr+n] = job.zero_block ? 8'd31 : 8'($urandom_range(62)) - 8'd31;
+      end
     end
 
     foreach (words[w]) words[w] = '0;
@@ -483,7 +547,7 @@ module tb_stn_sched;
       job.sb_write,
       1'b0,
       1'b1,
-      1'b0
+      job.encode
     };
     words[DESC_SIZE] = 32'(job.k);
     words[DESC_QPP] = (32'(job.f2) << 16) | 32'(job.f1);
@@ -500,10 +564,16 @@ module tb_stn_sched;
       write_ok(REG_DESC_BASE + AXIL_ADDR_W'(64 * slot + 4 * w), words[w]);
     end
     ring_pi = (ring_pi + 1) % 32;
-    write_ok(REG_RING_PI, 32'(ring_pi));
+    if (advance) begin
+      write_ok(REG_RING_PI, 32'(ring_pi));
+    end
     jobs.push_back(job);
     next_tag++;
     job_count++;
+  endtask
+
+  task automatic advance_ring();
+    write_ok(REG_RING_PI, 32'(ring_pi));
   endtask
 
   // Completions in ring order, each exactly once
@@ -513,6 +583,7 @@ module tb_stn_sched;
     logic [31:0] result;
     logic [31:0] cycles;
     logic [31:0] tag;
+    logic [31:0] access;
     logic [AXIL_ADDR_W-1:0] entry;
     int unsigned bytes;
     bit refused;
@@ -522,6 +593,19 @@ module tb_stn_sched;
     reg_read(entry + AXIL_ADDR_W'(4 * CMPL_RESULT), result);
     reg_read(entry + AXIL_ADDR_W'(4 * CMPL_CYCLES), cycles);
     reg_read(entry + AXIL_ADDR_W'(4 * CMPL_TAG), tag);
+    if (job.check_access) begin
+      for (int unsigned m = 0; m < ACC_COUNTERS; m++) begin
+        reg_read(entry + AXIL_ADDR_W'(4 * (CMPL_ACC_BASE + m)), access);
+        check(access == job.expect_access[m], $sformatf(
+              "%s job %0d access counter %0d: 0x%08h, seen 0x%08h",
+              phase,
+              job.tag,
+              m,
+              job.expect_access[m],
+              access
+              ));
+      end
+    end
     check(tag == job.tag, $sformatf(
           "%s completion tag %0d in ring order, seen %0d", phase, job.tag, tag));
     check(result[7:0] == job.expect_status, $sformatf(
@@ -561,7 +645,7 @@ module tb_stn_sched;
 
     // Exactly the decoded bytes are written, none for a job that fails before its output,
     // and never past the buffer
-    bytes = (job.k + 7) / 8;
+    bytes = job.encode ? (e_of(job.k) + 7) / 8 : (job.k + 7) / 8;
     footprint = 1'b1;
     for (int unsigned n = 0; n < bytes + 16; n++) begin
       if (n >= bytes || job.expect_status != STATUS_AXI_DEC_WR) begin
@@ -701,6 +785,97 @@ module tb_stn_sched;
     end
   end
 
+  // COVER POINTS
+  // Printed as COVER lines at the end. A required point with no hit fails the test.
+  localparam string REQUIRED_COVERS[5] = '{
+      "report_held_load",
+      "report_held_encode",
+      "abort_at_start",
+      "margin_held_at_max",
+      "access_counter_saturated"
+  };
+  int unsigned cover_count[string];
+
+  function automatic void count_cover(input string name);
+    if (!cover_count.exists(name)) begin
+      cover_count[name] = 0;
+    end
+    cover_count[name]++;
+  endfunction
+
+  function automatic int unsigned cover_of(input string name);
+    return cover_count.exists(name) ? cover_count[name] : 0;
+  endfunction
+
+  // REPORT SOURCES
+  // A report that is not taken stays offered, unchanged, in the next cycle. The sources are
+  // numbered in their order of precedence, with the encode stage last.
+  localparam int unsigned REPORT_SOURCES = 4;
+  localparam int unsigned REPORT_OUTPUT = 0;
+  localparam int unsigned REPORT_LOAD = 1;
+  localparam int unsigned REPORT_DISPATCH = 2;
+  localparam int unsigned REPORT_ENCODE = 3;
+  localparam string REPORT_NAMES[REPORT_SOURCES] = '{"output", "load", "dispatch", "encode"};
+
+  bit report_waiting[REPORT_SOURCES];
+  report_t report_held[REPORT_SOURCES];
+  longint unsigned report_offered[REPORT_SOURCES];  // cycle a report was last first offered
+
+  always @(posedge clk) begin
+    for (int unsigned s = 0; s < REPORT_SOURCES; s++) begin
+      if (!rst_n) begin
+        report_waiting[s] = 1'b0;
+      end else begin
+        if (report_waiting[s]) begin
+          check(dut.u_sched.report_valid[s] && dut.u_sched.report[s] == report_held[s],
+                $sformatf("held %s report offered unchanged", REPORT_NAMES[s]));
+        end else if (dut.u_sched.report_valid[s]) begin
+          report_offered[s] = cycle;
+        end
+        report_waiting[s] = dut.u_sched.report_valid[s] && !dut.u_sched.report_ready[s];
+        report_held[s] = dut.u_sched.report[s];
+        if (report_waiting[s]) begin
+          count_cover({"report_held_", REPORT_NAMES[s]});
+        end
+      end
+    end
+  end
+
+  // LEARNED LOAD MARGIN
+  // The margin m in 1/16 of the load estimate grows by one after a load that took longer than
+  // its estimate, up to 7. A load longer than the estimate at m = 7 is late whatever m was, so
+  // after seven of them in a row m must be 7 and must stay there.
+  int unsigned margin_base = 0;  // load estimate of the jobs of the margin phase, 0 outside it
+  int unsigned late_streak = 0;
+  int unsigned margin_loads = 0;
+  longint unsigned margin_start_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_streak = 0;
+    end else if (margin_base != 0) begin
+      if (dut.load_start) begin
+        margin_start_cycle = cycle;
+      end
+      if (dut.load_done && dut.load_status == STATUS_OK) begin
+        margin_loads++;
+        if (cycle - margin_start_cycle > longint'(margin_base + 7 * margin_base / 16 + 8)) begin
+          if (late_streak >= 7) begin
+            check(dut.u_sched.u_load.margin_r == 3'd7, $sformatf(
+                  "load margin 7 after %0d late loads, seen %0d", late_streak,
+                  dut.u_sched.u_load.margin_r));
+          end
+          if (dut.u_sched.u_load.margin_r == 3'd7) begin
+            count_cover("margin_held_at_max");
+          end
+          late_streak++;
+        end else begin
+          late_streak = 0;
+        end
+      end
+    end
+  end
+
   // ENGINE INPUT AFTER AN ABORT
   // Reads stop in the cycle of an abort, so no stage enters the engines before their next start
   bit engines_aborted = 1'b0;
@@ -741,6 +916,272 @@ module tb_stn_sched;
       end
     end
   end
+
+  // DIRECTED CASES
+  // Cases that need two events in one cycle run as a series of trials with steady bus timing.
+  // Each trial measures how far apart the two events fell and moves the release of a held
+  // transfer by that amount, so the next trial meets the cycle.
+  localparam int unsigned TRIALS_MAX = 8;
+  localparam int unsigned SETTLE_CYCLES = 32;
+  localparam logic [31:0] ACC_FULL = '1;
+
+  // Held transfers that a timed case waits for
+  typedef enum int {
+    HELD_LOAD_AND_OUTPUT,
+    HELD_ENCODE
+  } held_e;
+
+  function automatic bit held(input held_e which);
+    if (resp_q.size() == 0 || resp_q[0].addr < hold_resp_lo || resp_q[0].addr >= hold_resp_hi) begin
+      return 1'b0;
+    end
+    if (which == HELD_ENCODE) begin
+      return write_q.size() == 0;
+    end
+    return read_q.size() != 0 && read_q[0].addr >= hold_read_lo && read_q[0].addr < hold_read_hi;
+  endfunction
+
+  // Wait until the transfers are held and nothing has moved on the AXI4 channels for a while
+  task automatic settle(input held_e which);
+    int unsigned quiet;
+    longint unsigned start_cycle;
+    quiet = 0;
+    start_cycle = cycle;
+    while (quiet < SETTLE_CYCLES) begin
+      @(posedge clk);
+      if (!held(which) || (axi_arvalid && axi_arready) || (axi_awvalid && axi_awready) ||
+          (axi_rvalid && axi_rready) || (axi_wvalid && axi_wready)) begin
+        quiet = 0;
+      end else begin
+        quiet++;
+      end
+      if (cycle - start_cycle > PHASE_CYCLES_MAX) begin
+        check(1'b0, $sformatf("held transfers settle (%s)", which.name()));
+        return;
+      end
+    end
+  endtask
+
+  // First output-done pulse and first verdict after the arming cycle
+  bit arm_events = 1'b0;
+  longint unsigned out_done_cycle;
+  longint unsigned verdict_cycle;
+  int unsigned engine_starts;
+
+  always @(posedge clk) begin
+    if (arm_events) begin
+      if (dut.stop_out_done && out_done_cycle == 0) begin
+        out_done_cycle = cycle;
+      end
+      if (dut.stop_verdict_valid && verdict_cycle == 0) begin
+        verdict_cycle = cycle;
+      end
+      engine_starts += int'(dut.siso_start);
+    end
+  end
+
+  // Loads far slower than their estimate drive the learned margin to 7 and hold it there
+  task automatic margin_phase();
+    job_t job;
+    job = limit_job(40, 3, 10, 1, 1'b0, 1'b0, STATUS_OK);
+    // max(E / 8, KPI / 8 + Ncb / 8) + 64 for K = 40, E = 132, KPI = 64, Ncb = 192
+    margin_base = 96;
+    margin_loads = 0;
+    r_gap = 24;
+    for (int unsigned n = 0; n < 10; n++) begin
+      submit(job);
+    end
+    collect("slow loads");
+    r_gap = 0;
+    margin_base = 0;
+    check(margin_loads == 10 && late_streak >= 8, $sformatf(
+          "slow loads: %0d loads, the last %0d of them late", margin_loads, late_streak));
+    check(dut.u_sched.u_load.margin_r == 3'd7, "load margin stays 7 after the slow loads");
+  endtask
+
+  // The counters of a job saturate at 0xFFFFFFFF. No job comes near that, so the job totals are
+  // preloaded once the decode stage has taken the job and cleared them.
+  task automatic preload_totals(input logic [31:0] values[ACC_COUNTERS]);
+    do begin
+      @(posedge clk);
+    end while (!dut.u_sched.u_stats.decode_take_r);
+    @(negedge clk);
+    for (int unsigned c = 0; c < ACC_COUNTERS; c++) begin
+      if (c != ACC_DROPPED) begin
+        dut.u_sched.u_stats.total_r[c] = values[c];
+      end
+    end
+  endtask
+
+  task automatic saturation_phase();
+    job_t job;
+    logic [31:0] counts[ACC_COUNTERS];
+    logic [31:0] preload[ACC_COUNTERS];
+    logic [32:0] sum;
+
+    // The same job without and with preloaded totals
+    job = limit_job(1024, 31, 64, 1, 1'b0, 1'b0, STATUS_OK);
+    expect_limit_access(job);
+    counts = job.expect_access;
+    submit(job);
+    collect("access counts");
+
+    // Preloads around the limit: saturating early, late (HARD during the output reads), exactly
+    // at the limit, one below it, at the limit with nothing added, and with the load's writes
+    // already counted
+    preload = '{default: ACC_FULL};
+    preload[ACC_LLR_RD] = ACC_FULL - counts[ACC_LLR_RD] / 2;
+    preload[ACC_LLR_WR] = ACC_FULL - 3;
+    preload[ACC_EXTR_RD] = ACC_FULL - counts[ACC_EXTR_RD] + 1;
+    preload[ACC_EXTR_WR] = ACC_FULL - counts[ACC_EXTR_WR];
+    preload[ACC_METRIC_RD] = ACC_FULL - counts[ACC_METRIC_RD] - 1;
+    preload[ACC_DECIDED_WR] = ACC_FULL - 7;
+    preload[ACC_BOUNDARY] = ACC_FULL - counts[ACC_BOUNDARY] / 2;
+    preload[ACC_HARD] = ACC_FULL - counts[ACC_HARD] + 12;
+    foreach (preload[c]) begin
+      if (c == ACC_DROPPED) begin
+        job.expect_access[c] = '0;
+      end else if (c == ACC_LLR_WR) begin
+        job.expect_access[c] = preload[c];
+      end else begin
+        sum = {1'b0, preload[c]} + {1'b0, counts[c]};
+        job.expect_access[c] = sum[32] ? ACC_FULL : sum[31:0];
+      end
+    end
+    fork
+      preload_totals(preload);
+    join_none
+    submit(job);
+    collect("saturated access counts");
+    foreach (preload[c]) begin
+      if (c != ACC_DROPPED && c != ACC_LLR_WR && {1'b0, preload[c]} + {1'b0, counts[c]} > {1'b0, ACC_FULL}) begin
+        count_cover("access_counter_saturated");
+      end
+    end
+  endtask
+
+  // A stop verdict in the cycle after the second half-iteration is given its buffer. That
+  // buffer is the previous job's output buffer, freed when its last beat is taken, so the write
+  // channel is held until a chosen cycle after the first engine start of the stopping job.
+  task automatic abort_at_start_phase();
+    int offset;
+    longint unsigned start_cycle;
+    int unsigned aborts_before;
+
+    offset = 24;
+    aborts_before = start_aborts;
+    for (int unsigned trial = 0; trial < TRIALS_MAX && start_aborts == aborts_before; trial++) begin
+      steady = 1'b1;
+      hold_w = 1'b1;
+      submit(limit_job(2048, 31, 64, 1, 1'b0, 1'b0, STATUS_OK));
+      submit(zero_job(40, 3, 10, 1'b1, 0));
+      do begin
+        @(posedge clk);
+      end while (!(dut.siso_start && dut.siso_first_job && dut.siso_seg_len == 10));
+      start_cycle = cycle;
+      @(negedge clk);
+      out_done_cycle = 0;
+      verdict_cycle = 0;
+      engine_starts = 0;
+      arm_events = 1'b1;
+      repeat (offset) @(negedge clk);
+      hold_w = 1'b0;
+      collect("abort at start");
+      arm_events = 1'b0;
+      $display("CASES abort at start, trial %0d: write channel held %0d cycles, buffer free at %0d, verdict at %0d",
+               trial, offset, out_done_cycle - start_cycle, verdict_cycle - start_cycle);
+      if (start_aborts != aborts_before) begin
+        check(engine_starts == 0, "no engine start after the verdict that stops the job at h = 1");
+      end
+      check(dut.stop_buf_free == 2'b11, "both hard-decision buffers free after the jobs");
+      offset += int'(verdict_cycle - 1) - int'(out_done_cycle);
+      steady = 1'b0;
+      if (offset < 0) begin
+        break;
+      end
+    end
+    if (start_aborts != aborts_before) begin
+      count_cover("abort_at_start");
+    end
+  endtask
+
+  // The report of a failed load meets the output stage's report in one cycle. The read data of
+  // the failing load and the write response of the job ahead are held, then released apart.
+  task automatic load_report_phase();
+    int gap;
+    longint unsigned release_cycle;
+
+    gap = 0;
+    for (int unsigned trial = 0; trial < TRIALS_MAX && cover_of("report_held_load") == 0; trial++) begin
+      steady = 1'b1;
+      hold_resp_lo = OUT_BASE + job_count * JOB_STRIDE;
+      hold_resp_hi = hold_resp_lo + JOB_STRIDE;
+      submit(limit_job(40, 3, 10, 1, 1'b0, 1'b0, STATUS_OK));
+      read_err_addr = LLR_BASE + job_count * JOB_STRIDE;
+      hold_read_lo = read_err_addr;
+      hold_read_hi = hold_read_lo + JOB_STRIDE;
+      submit(limit_job(40, 3, 10, 1, 1'b0, 1'b0, STATUS_AXI_LLR_RD));
+      settle(HELD_LOAD_AND_OUTPUT);
+      @(negedge clk);
+      release_cycle = cycle;
+      fork
+        begin
+          repeat (gap < 0 ? -gap : 0) @(negedge clk);
+          hold_read_lo = '1;
+          hold_read_hi = '0;
+        end
+        begin
+          repeat (gap > 0 ? gap : 0) @(negedge clk);
+          hold_resp_lo = '1;
+          hold_resp_hi = '0;
+        end
+      join
+      collect("load report held");
+      $display("CASES load report, trial %0d: released %0d apart, reports at %0d and %0d", trial,
+               gap, report_offered[REPORT_OUTPUT] - release_cycle,
+               report_offered[REPORT_LOAD] - release_cycle);
+      gap += int'(report_offered[REPORT_LOAD]) - int'(report_offered[REPORT_OUTPUT]);
+      read_err_addr = '1;
+      steady = 1'b0;
+    end
+  endtask
+
+  // An encode report meets the report of a job refused at dispatch in one cycle. The encode
+  // job's write response is held and released at a chosen cycle after the refused job's ring
+  // index write starts.
+  task automatic encode_report_phase();
+    int gap;
+    longint unsigned release_cycle;
+
+    gap = 0;
+    for (int unsigned trial = 0; trial < TRIALS_MAX && cover_of("report_held_encode") == 0; trial++) begin
+      steady = 1'b1;
+      hold_resp_lo = OUT_BASE + job_count * JOB_STRIDE;
+      hold_resp_hi = hold_resp_lo + JOB_STRIDE;
+      submit(encode_job(40, 3, 10));
+      settle(HELD_ENCODE);
+      submit(limit_job(40, 3, 2, 6, 1'b0, 1'b0, STATUS_QPP), 1'b0);
+      @(negedge clk);
+      release_cycle = cycle;
+      fork
+        begin
+          repeat (gap < 0 ? -gap : 0) @(negedge clk);
+          advance_ring();
+        end
+        begin
+          repeat (gap > 0 ? gap : 0) @(negedge clk);
+          hold_resp_lo = '1;
+          hold_resp_hi = '0;
+        end
+      join
+      collect("encode report held");
+      $display("CASES encode report, trial %0d: released %0d apart, reports at %0d and %0d", trial,
+               gap, report_offered[REPORT_DISPATCH] - release_cycle,
+               report_offered[REPORT_ENCODE] - release_cycle);
+      gap -= int'(report_offered[REPORT_ENCODE]) - int'(report_offered[REPORT_DISPATCH]);
+      steady = 1'b0;
+    end
+  endtask
 
   // SEQUENCE
   initial begin
@@ -836,6 +1277,13 @@ module tb_stn_sched;
     submit(limit_job(1024, 31, 64, 3, 1'b0, 1'b0, STATUS_OK));
     collect("after reset");
 
+    // Directed cases after the timed phases, so that the measurements above stay as they were
+    margin_phase();
+    saturation_phase();
+    abort_at_start_phase();
+    load_report_phase();
+    encode_report_phase();
+
     // THROUGHPUT
     foreach (cycles_of_6144[i]) begin
       check(cycles_of_6144[i] <= CYCLES_TARGET, $sformatf(
@@ -857,6 +1305,15 @@ module tb_stn_sched;
              overlapped_loads);
     check(buffer_waits != 0 && running_aborts != 0 && dropped_beats != 0 && overlapped_loads != 0,
           "every scheduler case was reached");
+    if (start_aborts != 0) begin
+      cover_count["abort_at_start"] = start_aborts;
+    end
+    foreach (cover_count[name]) begin
+      $display("COVER %s %0d", name, cover_count[name]);
+    end
+    foreach (REQUIRED_COVERS[i]) begin
+      check(cover_of(REQUIRED_COVERS[i]) != 0, $sformatf("cover point %s hit", REQUIRED_COVERS[i]));
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -626,6 +626,9 @@ package stn_stop_tb_pkg;
         else hit("abort during the writes");
       end
       if (ev_done != null) expect_verdict(ev_done);
+      if (ev_done != null && vif.verdict_valid && vif.verdict_stop == STOP_NONE) begin
+        hit("half-iteration done in the cycle of a continuing verdict");
+      end
       if (vif.verdict_valid) check_verdict();
       check_output();
       free_seen = seen_free;
@@ -1318,7 +1321,8 @@ package stn_stop_tb_pkg;
                        "CRC passes with crc_stop off", "queued half-iteration dropped",
                        "half-iteration dropped in the verdict cycle", "abort before any write",
                        "abort during the writes", "abort after all writes",
-                       "allocation waits for an output buffer", "reset during a sweep",
+                       "allocation waits for an output buffer",
+                       "half-iteration done in the cycle of a continuing verdict", "reset during a sweep",
                        "reset during an output", "allocation in the first cycle after reset"});
     endtask
 
