@@ -399,6 +399,7 @@ module tb_stn_sched;
     crc_result_e  expect_crc;
     int unsigned  expect_half;
     bit           expect_halt;    // SB_INVALID and HALT
+    int unsigned  e;              // received LLRs, 0 for e_of(k)
     bit           encode;
     bit           check_access;
     logic [31:0]  expect_access[ACC_COUNTERS];
@@ -443,6 +444,7 @@ module tb_stn_sched;
         expect_crc: CRC_NOT_CHECKED,
         expect_half: 2 * iter,
         expect_halt: 1'b0,
+        e: 0,
         encode: 1'b0,
         check_access: 1'b0,
         expect_access: '{default: '0}
@@ -517,7 +519,7 @@ module tb_stn_sched;
 
     kpi = kpi_of(job.k);
     ncb = 3 * kpi;
-    e = e_of(job.k);
+    e = (job.e != 0) ? job.e : e_of(job.k);
     llr_addr = LLR_BASE + job_count * JOB_STRIDE;
     job.tag = next_tag;
     job.out_addr = OUT_BASE + job_count * JOB_STRIDE;
@@ -787,11 +789,12 @@ module tb_stn_sched;
 
   // COVER POINTS
   // Printed as COVER lines at the end. A required point with no hit fails the test.
-  localparam string REQUIRED_COVERS[5] = '{
+  localparam string REQUIRED_COVERS[6] = '{
       "report_held_load",
       "report_held_encode",
       "abort_at_start",
       "margin_held_at_max",
+      "margin_held_at_zero",
       "access_counter_saturated"
   };
   int unsigned cover_count[string];
@@ -842,36 +845,77 @@ module tb_stn_sched;
   end
 
   // LEARNED LOAD MARGIN
-  // The margin m in 1/16 of the load estimate grows by one after a load that took longer than
-  // its estimate, up to 7. A load longer than the estimate at m = 7 is late whatever m was, so
-  // after seven of them in a row m must be 7 and must stay there.
-  int unsigned margin_base = 0;  // load estimate of the jobs of the margin phase, 0 outside it
+  // The margin m in 1/16 of the load estimate B grows by one after a load that took longer than
+  // B + m B / 16, up to 7, and shrinks by one after a load that ended more than B / 16 before it,
+  // down to 0. A load longer than B + 7 B / 16 is late whatever m was, so seven of them in a row
+  // make m known. From then on the testbench follows m, and a load within a few cycles of either
+  // limit makes it unknown again.
+  localparam int unsigned MARGIN_SLACK = 6;  // cycles between the load pulses and the count
+
+  int unsigned margin_bases[$];  // estimate B of each load to come in a margin phase
+  int unsigned margin_base;
+  bit margin_known = 1'b0;
+  int unsigned margin_expect;
   int unsigned late_streak = 0;
   int unsigned margin_loads = 0;
   longint unsigned margin_start_cycle;
 
+  // B = max(R / 8, KPI / 8 + Ncb / 8) + 64 for a job without HARQ, where R is E, twice when E
+  // is above Ncb
+  function automatic int unsigned load_base(input int unsigned k, input int unsigned e);
+    int unsigned reads;
+    int unsigned walk;
+    reads = ((e > 3 * kpi_of(k)) ? 2 * e : e) / 8;
+    walk = kpi_of(k) / 8 + 3 * kpi_of(k) / 8;
+    return (reads > walk ? reads : walk) + 64;
+  endfunction
+
   always @(posedge clk) begin
+    int unsigned took;
+    int unsigned limit;
     if (!rst_n) begin
-      late_streak = 0;
-    end else if (margin_base != 0) begin
+      margin_known = 1'b0;
+      late_streak  = 0;
+    end else begin
       if (dut.load_start) begin
         margin_start_cycle = cycle;
+        margin_base = (margin_bases.size() != 0) ? margin_bases.pop_front() : 0;
       end
-      if (dut.load_done && dut.load_status == STATUS_OK) begin
+      if (dut.load_done && dut.load_status == STATUS_OK && margin_base != 0) begin
         margin_loads++;
-        if (cycle - margin_start_cycle > longint'(margin_base + 7 * margin_base / 16 + 8)) begin
-          if (late_streak >= 7) begin
-            check(dut.u_sched.u_load.margin_r == 3'd7, $sformatf(
-                  "load margin 7 after %0d late loads, seen %0d", late_streak,
-                  dut.u_sched.u_load.margin_r));
+        took = int'(cycle - margin_start_cycle);
+        if (margin_known) begin
+          check(dut.u_sched.u_load.margin_r == 3'(margin_expect), $sformatf(
+                "load margin %0d, seen %0d", margin_expect, dut.u_sched.u_load.margin_r));
+          limit = margin_base + margin_expect * margin_base / 16;
+          if (took > limit + MARGIN_SLACK) begin
+            if (margin_expect == 7) begin
+              count_cover("margin_held_at_max");
+            end else begin
+              margin_expect++;
+            end
+          end else if (took + margin_base / 16 + MARGIN_SLACK < limit) begin
+            if (margin_expect == 0) begin
+              count_cover("margin_held_at_zero");
+            end else begin
+              margin_expect--;
+            end
+          end else if (took + MARGIN_SLACK >= limit || took + margin_base / 16 <= limit + MARGIN_SLACK) begin
+            margin_known = 1'b0;
+            late_streak  = 0;
           end
-          if (dut.u_sched.u_load.margin_r == 3'd7) begin
-            count_cover("margin_held_at_max");
-          end
+        end else if (took > margin_base + 7 * margin_base / 16 + MARGIN_SLACK) begin
           late_streak++;
+          if (late_streak == 7) begin
+            margin_known  = 1'b1;
+            margin_expect = 7;
+          end
         end else begin
           late_streak = 0;
         end
+        $display("MARGIN load of %0d cycles, estimate %0d without margin, margin %0d, then %0s",
+                 took, margin_base, dut.u_sched.u_load.margin_r,
+                 margin_known ? $sformatf("%0d", margin_expect) : "unknown");
       end
     end
   end
@@ -983,20 +1027,34 @@ module tb_stn_sched;
   // Loads far slower than their estimate drive the learned margin to 7 and hold it there
   task automatic margin_phase();
     job_t job;
-    job = limit_job(40, 3, 10, 1, 1'b0, 1'b0, STATUS_OK);
-    // max(E / 8, KPI / 8 + Ncb / 8) + 64 for K = 40, E = 132, KPI = 64, Ncb = 192
-    margin_base = 96;
+
+    // Loads far slower than their estimate drive the margin to 7 and hold it there
     margin_loads = 0;
     r_gap = 24;
     for (int unsigned n = 0; n < 10; n++) begin
-      submit(job);
+      margin_bases.push_back(load_base(40, e_of(40)));
+      submit(limit_job(40, 3, 10, 1, 1'b0, 1'b0, STATUS_OK));
     end
     collect("slow loads");
     r_gap = 0;
-    margin_base = 0;
-    check(margin_loads == 10 && late_streak >= 8, $sformatf(
-          "slow loads: %0d loads, the last %0d of them late", margin_loads, late_streak));
-    check(dut.u_sched.u_load.margin_r == 3'd7, "load margin stays 7 after the slow loads");
+    check(margin_loads == 10 && margin_known && margin_expect == 7, $sformatf(
+          "slow loads: %0d loads, margin %0s", margin_loads, margin_known ? "known" : "unknown"));
+
+    // A walk repeated once counts E twice in the estimate but reads only Ncb more bytes, so at
+    // full bus speed the load ends well before it and the margin falls to 0 and stays there.
+    // E = 6,158 is just below two walks of the 3,084 non-null positions of K = 1,024.
+    steady = 1'b1;
+    job = limit_job(1024, 31, 64, 1, 1'b0, 1'b1, STATUS_OK);
+    job.e = 6158;
+    for (int unsigned n = 0; n < 9; n++) begin
+      margin_bases.push_back(load_base(job.k, job.e));
+      submit(job);
+    end
+    collect("repeated walks");
+    steady = 1'b0;
+    check(margin_loads == 19 && margin_known && margin_expect == 0, $sformatf(
+          "repeated walks: %0d loads in all, margin %0s", margin_loads,
+          margin_known ? $sformatf("%0d", margin_expect) : "unknown"));
   endtask
 
   // The counters of a job saturate at 0xFFFFFFFF. No job comes near that, so the job totals are
