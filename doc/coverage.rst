@@ -134,8 +134,59 @@ the tests are the regression tests that hit the point. A point known to miss
 is listed in ``dv/tests/cases/known_issues.list`` as
 ``cover <name> <reason>``. The target fails on a required point with no hit
 that is not listed that way, on a missing list, on a line it cannot read, and
-on a test name that is not in ``dv/tests/cases/regression.list``. The unit
-testbench of ``stn_esd`` checks its own cover points in ``make test-esd``.
+on a test name that is not in ``dv/tests/cases/regression.list``.
+
+The unit testbenches of ``stn_esd``, ``stn_sched`` and ``stn_stop`` check
+their own cover points in ``make test-esd``, ``make test-sched`` and ``make
+test-stop``. A required point with no hit fails that test, and so fails
+``make coverage``, which reruns every unit test. The scheduler testbench
+prints its points as ``COVER <name> <count>`` lines, and these are the points
+that keep the scheduler's rare cases reached:
+
+============================== ===============================================
+point                          case
+============================== ===============================================
+``report_held_load``           the report of a failed load waits a cycle
+                               behind the output stage's report
+``report_held_encode``         an encode report waits behind the report of a
+                               job refused at dispatch
+``abort_at_start``             a stop verdict arrives in the cycle after the
+                               next half-iteration got its buffer, so that
+                               half-iteration never starts
+``margin_held_at_max``         a load ends later than its estimate while the
+                               learned load margin is already 7/16
+``margin_held_at_zero``        a load ends more than 1/16 before its estimate
+                               while the margin is already 0
+``access_counter_saturated``   a job total of an access counter passes
+                               0xFFFFFFFF
+============================== ===============================================
+
+The first three need two events in one cycle. The testbench runs them as
+trials with every AXI4 ready and valid high, holds a write response, the read
+data of a load or the write channel, and releases it at a chosen cycle. Each
+trial measures how far apart the two events fell and moves the release by that
+much, so the second trial meets the cycle on seeds 1 and 2.
+
+The margin cases follow the margin load by load from the rule in the
+scheduler note, section "Load timing", and check it against the unit's
+register. Loads with a read beat once in about 25 cycles raise it to 7. A
+load whose walk repeats once (K = 1,024, E = 6,158 with ``SB_WRITE``) is
+estimated with E counted twice but reads only Ncb more bytes, so at full bus
+speed it ends well before its estimate and brings the margin back to 0. A
+single walk takes about its estimate even at full bus speed (K = 2,048 loads
+in 1,082 cycles against 1,104 in the trials above), so we found no other way
+to end a load more than 1/16 early at a margin of 0.
+
+No job comes near 2^32 accesses of one class (K = 6,144 at 16 half-iterations
+reads 147,456 LLR words), so the testbench preloads the job totals of
+``stn_sched_stats`` once the decode stage has cleared them. The expected
+counts come from the interface note, section "Access counters", and the same
+job is first run without the preload. The preloads make the job's counts pass
+0xFFFFFFFF, end exactly on it and end one below it, and leave a full counter
+full. The hard-decision counter passes it during the output reads.
+
+The stop testbench requires, among its other cases, a half-iteration that
+ends in the cycle of a verdict that does not stop.
 
 Outputs
 -------
@@ -155,59 +206,70 @@ file                                contents
 Results
 -------
 
-``make coverage`` passed on the RTL of this note with the regression of 50
-runs and the unit tests (81 coverage files). The figures are from
+``make coverage`` passed on the RTL of this note with the regression of 54
+runs and the unit tests (85 coverage files). The figures are from
 ``build/coverage/report.txt``:
 
 ======== ================= ======== ================= ========
 unit     lines             %        branches          %
 ======== ================= ======== ================= ========
 csr      145 / 145         100.0    125 / 125         100.0
-dma      141 / 141         100.0    116 / 116         100.0
+dma      146 / 146         100.0    119 / 119         100.0
 enc      164 / 164         100.0    150 / 150         100.0
-esd      83 / 83           100.0    77 / 77           100.0
+esd      87 / 87           100.0    81 / 81           100.0
 llrmem   35 / 35           100.0    37 / 37           100.0
 prim     39 / 39           100.0    33 / 33           100.0
 qpp      124 / 124         100.0    132 / 132         100.0
 ratedm   288 / 288         100.0    270 / 270         100.0
-sched    288 / 291         99.0     253 / 259         97.7
+sched    290 / 290         100.0    258 / 258         100.0
 siso     110 / 110         100.0    106 / 106         100.0
-stop     134 / 135         99.3     130 / 131         99.2
-total    1551 / 1555       99.7     1429 / 1436       99.5
+stop     134 / 134         100.0    130 / 130         100.0
+total    1562 / 1562       100.0    1441 / 1441       100.0
 ======== ================= ======== ================= ========
 
-The exclusions removed 115 line and 93 branch points, most of them the
-assertion support code (74 points, 73 of them hit) and the arms that return
-(29 points). No unit is below 90%. We read the RTL around each of the seven
-points that no test reaches and found nothing that rules them out, so they
-are left in as test gaps:
+The exclusions removed 161 line and 134 branch points, most of them the
+assertion support code (121 points, 119 of them hit) and the arms that return
+(30 points). No unit is below 90%, and every counted point was hit.
 
-==================================== =========================================
-point                                what no test does
-==================================== =========================================
-``stn_sched.sv`` 412, ``else``       hold a report while the completion port
-                                     is not ready
-``stn_sched_encode.sv`` 66, ``else`` hold an encode report for a report of
-                                     another stage or the completion port
-``stn_sched_load.sv`` 106, ``else``  hold the report of a failed load the
-                                     same way
-``stn_sched_decode.sv`` 235, ``?:``  end a job (stop verdict) in the one
-                                     cycle of ``DEC_START``
-``stn_sched_load.sv`` 156, ``?:``    drive the learned load margin to its
-                                     maximum
-``stn_sched_stats.sv`` 48, ``?:``    saturate an SRAM access counter
-``stn_stop.sv`` 453, ``if``          end a half-iteration in the cycle of a
-                                     verdict that does not stop, with both
-                                     queue entries full
-==================================== =========================================
+Seven points in ``stn_sched`` and ``stn_stop`` had no test before the cases
+of section "Cover points". Five are now reached by ``make test-sched``, and
+two are excluded because the interface rules of the unit's peers rule them
+out:
 
-The cover-point check of that run read the 64 points of the test plan's
-table, written out as a list, and every point had hits.
+==================================== ========================================
+point                                cover point or exclusion
+==================================== ========================================
+``stn_sched_encode.sv`` 66, ``else`` ``report_held_encode``
+``stn_sched_load.sv`` 106, ``else``  ``report_held_load``
+``stn_sched_decode.sv`` 235, ``?:``  ``abort_at_start``
+``stn_sched_load.sv`` 156, ``?:``    ``margin_held_at_zero``
+``stn_sched_stats.sv`` 48, ``?:``    ``access_counter_saturated``, with
+                                     preloaded totals
+``stn_sched.sv`` 412, ``else``       excluded
+``stn_stop.sv`` 453, ``if``          excluded
+==================================== ========================================
 
-The run took 30 minutes of wall time and 34 minutes of CPU time from empty
-build folders, on a machine with a load average above 40 from other work, so
-the wall time says little about CI. The regression runs took 4.4 minutes of
-that CPU time, and the rest went to the builds and the unit runs.
+- The report register of ``stn_sched`` is held only while ``i_cmpl_ready`` is
+  low. ``stn_csr`` drives ``o_cmpl_ready`` high whenever the block is out of
+  reset (microarchitecture note, section "Interfaces between units"), and
+  ``stn_sched`` is tested only inside ``stn_top``, so the hold arm never runs.
+- The ``if`` of ``stn_stop.sv`` 453 needs ``i_hi_done`` in a cycle in which
+  both verdict-queue entries are valid. Each entry holds a buffer in state
+  sweep until its verdict, so both buffers are in that state, while a
+  half-iteration may end only on a buffer in state write (``a_done_owner``,
+  stop note, section "Buffers"). A third buffer would be needed. The ``else``
+  beside it, the same end in the cycle of a verdict with one entry queued, is
+  a required case of ``make test-stop``.
+
+The arm of ``stn_sched_load.sv`` 154 that keeps the margin at 7 is held by
+``margin_held_at_max`` as well. The cover-point check of the run read the 120
+points of ``dv/tests/cases/cover_points.list``, and every point had hits.
+
+The run took 30 minutes of wall time, limited to two cores of a machine with a
+load average near 25 from other work. The simulators of the regression and of
+the units other than ``stn_sched`` had been built by an earlier run, which
+started from empty build folders and took 19 minutes under the same limit.
+CPU time was not measured.
 
 What is not measured
 --------------------
@@ -219,3 +281,7 @@ What is not measured
 - Code in generate branches that no build elaborates.
 - The negative runs of the unit tests, which stop on their assertion and
   write no data.
+- Saturation of the access counters by real traffic. Its arm is reached only
+  through the preloaded totals of ``make test-sched``.
+- The report hold of ``stn_sched`` behind a completion port that is not
+  ready, because ``stn_sched`` is tested only inside ``stn_top``.
