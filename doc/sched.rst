@@ -260,18 +260,30 @@ The sequence is:
    with a job queued behind it that must read nothing until ``RESUME`` (DR5,
    DR10),
 7. a reset with two K = 6,144 jobs in flight, a register read in the first
-   cycle after it, and two more jobs.
+   cycle after it, and two more jobs,
+8. timed cases with the bus fully ready and one transfer held and then
+   released at a chosen cycle: a failed load's report held behind an output
+   report, an encode report held behind a job refused at dispatch, and a stop
+   verdict in the cycle after the next half-iteration got its buffer, so that
+   it ends in ``DEC_START``,
+9. slow loads that raise the learned load margin to its maximum and hold it
+   there, and loads whose walk repeats (K = 1,024, E = 6,158 with
+   ``SB_WRITE``) that bring it back to 0, with the margin followed load by
+   load from the rule in "Load timing",
+10. a limit job whose access counts are checked against the formulas of the
+    interface note, run again with its totals preloaded so that the counters
+    pass 0xFFFFFFFF, end on it, end one below it, or start full.
 
-The test fails unless it reached a half-iteration waiting for a buffer, a
-running half-iteration aborted by a stop, decoded bits dropped after a write
-error, and a load running under a decode. An abort of a half-iteration that
-was allocated but not started needs a verdict in the cycle of the allocation
-and is counted but not required. Seeds 1 and 2 run with random initial state.
+Every report that is not taken must be offered again, unchanged, in the next
+cycle. The test fails unless it reached a half-iteration waiting for a buffer,
+a running half-iteration aborted by a stop, decoded bits dropped after a write
+error, a load running under a decode, and every case of steps 8 to 10 (its
+``COVER`` lines). Seeds 1 and 2 run with random initial state.
 
 ================================================ ===========================
 measurement (seeds 1 and 2)                      result
 ================================================ ===========================
-checks passed, failed                            12,599, 0 on each seed
+checks passed, failed                            22,179, 0 on each seed
 ``CYCLES``, K = 6,144, six iterations, no stop   23,058 to 23,187
                                                  (target 26,000)
 half-iteration, start to start, W = 1,536        1,584 = W + 48
