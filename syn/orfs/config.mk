@@ -51,5 +51,14 @@ ifeq ($(STN_TOP),stn_siso)
 export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
+# The global route of stn_siso has no overflow, but its second run ended three
+# detailed-route iterations with 7,710 Metal2 shorts and spacing faults at the
+# pins of abutting cells in the dense add-compare-select logic. One site of
+# padding on each side of every cell leaves room for that pin access.
+ifeq ($(STN_TOP),stn_siso)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
+
 # Decap cells break rule M1.b in the KLayout deck, so filler cells only
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
