@@ -60,5 +60,11 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
+# The first global route of stn_llrmem ended with 78 overflowed edges, all in the
+# channels at the pin edges of its 56 macros. A 40 um halo widens those channels.
+ifeq ($(STN_TOP),stn_llrmem)
+export MACRO_PLACE_HALO = 40 40
+endif
+
 # Decap cells break rule M1.b in the KLayout deck, so filler cells only
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
