@@ -1,18 +1,22 @@
 # ENERGY TARGET, outside CI
-ENERGY_DIR := $(BUILD)/energy_run
+ENERGY_DIR ?= $(BUILD)/energy_run
 ENERGY_SEEDS ?= 1 2 3 4 5 6
 ENERGY_JOBS ?= 16
 ENERGY_ES_N0 ?= -4.26
 ENERGY_THRESH ?= 80
 ENERGY_START ?= 4
 ENERGY_PARALLEL ?= 3
+ENERGY_STOP ?= crc
+ENERGY_SIGN ?= 3
+ENERGY_LIMIT ?= 8
 
 .PHONY: energy
 
 energy: $(TB_SIM)
 	$(PYTHON) dv/energy/energy.py --sim $< --out $(ENERGY_DIR) --seeds $(ENERGY_SEEDS) \
 	  --jobs $(ENERGY_JOBS) --es-n0 $(ENERGY_ES_N0) --thresh $(ENERGY_THRESH) \
-	  --start $(ENERGY_START) --parallel $(ENERGY_PARALLEL) --qpp dv/tests/fixtures/lte_qpp.txt
+	  --start $(ENERGY_START) --stop $(ENERGY_STOP) --sign $(ENERGY_SIGN) --limit $(ENERGY_LIMIT) \
+	  --parallel $(ENERGY_PARALLEL) --qpp dv/tests/fixtures/lte_qpp.txt
 
 # FRAME REPLAY WITH ITS DECISIONS, outside CI
 ESD_DIAG_DIR := $(BUILD)/esd_diag

@@ -327,17 +327,48 @@ class stn_tb_feature_tests extends stn_tb_tests;
 
   // ENERGY
   // Fixed K = 6,144 jobs whose data depend on the seed alone, with early state decision
-  // from the plusargs, one ENERGY line per job
+  // and the stop rules from the plusargs, one ENERGY line per job
   task energy();
     stn_tb_job list[$];
     real       es_n0 = -4.26;
     int        esd = 0;
     int        threshold = 40;
     int        start = 1;
+    string     stop = "crc";
+    int        sign = 3;  // used by the sign and both rules
+    int        limit = 8;
+    bit        crc_stop;
+    bit        sign_rule;
     void'($value$plusargs("ES_N0=%f", es_n0));
     void'($value$plusargs("ESD=%d", esd));
     void'($value$plusargs("ESD_THRESH=%d", threshold));
     void'($value$plusargs("ESD_START=%d", start));
+    void'($value$plusargs("STOP=%s", stop));
+    void'($value$plusargs("SIGN=%d", sign));
+    void'($value$plusargs("ITER_LIMIT=%d", limit));
+
+    // STOP RULE
+    case (stop)
+      "crc": {crc_stop, sign_rule} = 2'b10;
+      "sign": {crc_stop, sign_rule} = 2'b01;
+      "both": {crc_stop, sign_rule} = 2'b11;
+      "none": {crc_stop, sign_rule} = 2'b00;
+      default: begin
+        stn_tb_report::fail(-1, "STOP plusarg", "crc, sign, both or none", stop);
+        return;
+      end
+    endcase
+    if (sign_rule && (sign < 1 || sign >= 2 ** SIGN_W)) begin
+      stn_tb_report::fail(-1, "SIGN plusarg", $sformatf("1 to %0d", 2 ** SIGN_W - 1),
+                          $sformatf("%0d", sign));
+      return;
+    end
+    if (limit < 1 || limit > ITER_MAX) begin
+      stn_tb_report::fail(-1, "ITER_LIMIT plusarg", $sformatf("1 to %0d", ITER_MAX),
+                          $sformatf("%0d", limit));
+      return;
+    end
+
     env.mem.cfg.set_fast();
     env.host.max_delay = 0;
     env.poll_gap = 0;
@@ -351,11 +382,11 @@ class stn_tb_feature_tests extends stn_tb_tests;
       j.d.e = CB_W'(18444);
       j.d.crc_len = CRC_LEN_W'(24);
       j.d.crc_poly = CRC_MAX'(CRC24A);
-      j.d.crc_stop = 1'b1;
-      j.d.iter_limit = ITER_W'(8);
+      j.d.crc_stop = crc_stop;
+      j.d.iter_limit = ITER_W'(limit);
       j.d.mode = MODE_LOG_MAP;
       j.d.ext_scale = SCALE_W'(16);
-      j.d.sign_count = '0;
+      j.d.sign_count = sign_rule ? SIGN_W'(sign) : '0;
       j.d.sb_write = 1'b0;
       j.d.harq = 1'b0;
       j.d.irq = 1'b0;
@@ -363,6 +394,7 @@ class stn_tb_feature_tests extends stn_tb_tests;
       j.d.esd_threshold = 8'(threshold);
       j.d.esd_start = ITER_W'(start);
       j.es_n0 = es_n0;
+      j.keep = 1'b1;
       j.what = "energy";
       env.prepare(j);
       list.push_back(j);
@@ -372,10 +404,22 @@ class stn_tb_feature_tests extends stn_tb_tests;
     env.drain(400000 * jobs);
     foreach (list[i]) begin
       bit [31:0] result = list[i].cmpl[CMPL_RESULT];
+      byte       sent[];
+      int        errors = 0;
       if (!list[i].consumed) continue;
-      $display("ENERGY seed=%0d job=%0d esd=%0d k=%0d half=%0d stop=%0d status=0x%02h crc=%0d llr_rd=%0d llr_wr=%0d extr_rd=%0d extr_wr=%0d metric_rd=%0d metric_wr=%0d decided_rd=%0d decided_wr=%0d boundary=%0d hard=%0d dropped=%0d",
+
+      // bit errors of the decoded buffer against the transmitted block
+      list[i].info_bytes(sent);
+      foreach (sent[n]) begin
+        byte decoded = env.mem.read_byte(list[i].d.out_addr + 32'(n));
+        for (int b = 0; b < 8 && 8 * n + b < int'(list[i].d.k - list[i].d.f); b++) begin
+          errors += int'(decoded[b] != sent[n][b]);
+        end
+      end
+
+      $display("ENERGY seed=%0d job=%0d esd=%0d k=%0d half=%0d stop=%0d status=0x%02h crc=%0d errors=%0d llr_rd=%0d llr_wr=%0d extr_rd=%0d extr_wr=%0d metric_rd=%0d metric_wr=%0d decided_rd=%0d decided_wr=%0d boundary=%0d hard=%0d dropped=%0d",
                stn_tb_report::seed, i, esd != 0, list[i].d.k, result[20:16], result[9:8],
-               result[7:0], result[11:10], list[i].cmpl[CMPL_ACC_BASE+0],
+               result[7:0], result[11:10], errors, list[i].cmpl[CMPL_ACC_BASE+0],
                list[i].cmpl[CMPL_ACC_BASE+1], list[i].cmpl[CMPL_ACC_BASE+2],
                list[i].cmpl[CMPL_ACC_BASE+3], list[i].cmpl[CMPL_ACC_BASE+4],
                list[i].cmpl[CMPL_ACC_BASE+5], list[i].cmpl[CMPL_ACC_BASE+6],
