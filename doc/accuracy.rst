@@ -604,44 +604,106 @@ Energy run
 
 ``make energy`` checks the saving on the block itself. It runs the ``energy``
 test of the top-level testbench (``dv/energy/energy.py`` calls the simulator)
-on six seeds of 16 jobs each at -4.26 dB, once with early state decision off
-and once on at ``ENERGY_THRESH`` and ``ENERGY_START`` (T = 80 and S = 4 by
-default). Each seed gives the same jobs either way:
-K = 6,144 with the LTE pair, rv 0, Ncb = KW, E = 18,444, CRC24A with the CRC
-stop on, limit 8 and log-MAP. The script pairs the jobs, sums the counters of
-the completions and fails when the saving of the forward-metric and boundary
-accesses together is below 15%, when a run lacks its PASS verdict or a job its
-counters, or when a job ends with an error status. It reports the saving of
-the forward-metric accesses alone as well. The ``energy`` test fixes the CRC
-stop, the sign count of 0 and the limit of eight, so the other configurations
-of section "Saving under each stop rule" cannot be run on the block until the
-test takes them as plusargs.
-``ENERGY_SEEDS``, ``ENERGY_JOBS``, ``ENERGY_THRESH``, ``ENERGY_START`` and
-``ENERGY_PARALLEL`` change the run.
+on six seeds of 16 jobs each, once with early state decision off and once on
+at ``ENERGY_THRESH`` and ``ENERGY_START``. Each seed gives the same jobs
+either way: K = 6,144 with the LTE pair, rv 0, Ncb = KW, E = 18,444, CRC24A
+and log-MAP, with the stop rule and limit of the make variables below. The
+test reads each decoded buffer back and counts its bits that differ from the
+transmitted block, so a frame fails when that count is not zero. The script
+pairs the jobs, sums the counters of the completions and fails when the
+saving of the forward-metric and boundary accesses together is below 15%,
+when a run lacks its PASS verdict or a job its counters, or when a job ends
+with an error status. It also reports the saving of the forward-metric
+accesses alone, the mean full iterations, and the frames lost (failed with
+early state decision, decoded without it) and gained.
 
-We ran ``make energy`` at the new default and again with
-``ENERGY_THRESH=50``. Every job of both runs passed the scoreboard against the
-model, with the known-start-state rule in the model and the block before it.
+=================== ============== ===========================================
+variable            default        meaning
+=================== ============== ===========================================
+``ENERGY_STOP``     ``crc``        stop rule: ``crc``, ``sign``, ``both`` or
+                                   ``none`` (test plusarg ``+STOP``)
+``ENERGY_SIGN``     3              sign count of the ``sign`` and ``both``
+                                   rules (``+SIGN``)
+``ENERGY_LIMIT``    8              iteration limit (``+ITER_LIMIT``)
+``ENERGY_ES_N0``    -4.26          Es/N0 in dB (``+ES_N0``)
+``ENERGY_THRESH``   80             threshold T (``+ESD_THRESH``)
+``ENERGY_START``    4              start iteration S (``+ESD_START``)
+``ENERGY_SEEDS``    1 to 6         one simulator run per seed and setting
+``ENERGY_JOBS``     16             jobs per seed
+``ENERGY_PARALLEL`` 3              simulators at once
+``ENERGY_DIR``      build/         logs and ``summary.txt``
+                    energy_run
+=================== ============== ===========================================
 
-========================================= ======= ======= ======= ====== ======
-per decoded bit, 96 jobs                  ESD off T = 50  T = 80  target result
-========================================= ======= ======= ======= ====== ======
-forward-metric reads and writes           22.958  22.296  22.940
-boundary reads and writes                 0.642   0.641   0.641
-saving of forward-metric accesses                 2.88%   0.08%
-saving with the boundary accesses                 2.81%   0.08%   15%    missed
-decided-state word reads and writes       0       0.173   0.005
-mean full iterations                      5.74    5.74    5.74    3      missed
-jobs with a CRC failure                   0       0       0
-========================================= ======= ======= ======= ====== ======
+The ``crc`` rule has the sign count at 0, and ``sign`` has the CRC stop off.
+The test fails on a stop rule it does not know, a sign count outside 1 to
+15 or a limit outside 1 to 8.
+
+We ran every stop rule at T = 80 and at T = 50, both with S = 4, at the Es/N0
+of the model study in section "Saving under each stop rule": -4.26 dB with a
+limit of eight for the rules with a stop, and -4.06 dB with a limit of six
+without one. The last column gives the variables of each ``make energy``
+run. Every job of every run passed the scoreboard against the model.
+
+=================== ====== === ====== ======= ======= ====== ====== ==== ======================
+configuration       Es/N0  T   frames saving  decided iter-  FER    lost variables
+                    (dB)                      state   ations off
+                                              per bit
+=================== ====== === ====== ======= ======= ====== ====== ==== ======================
+CRC stop            -4.26  80  96     0.08%   0.005   5.74   0      0    (defaults)
+\                          50  96     2.81%   0.173   5.74   0      0    ``ENERGY_THRESH=50``
+sign count 3        -4.26  80  96     9.30%   0.628   7.99   0      0    ``ENERGY_STOP=sign``
+\                          50  96     23.80%  1.413   7.99   0      0    ``ENERGY_STOP=sign``
+                                                                         ``ENERGY_THRESH=50``
+CRC stop and sign   -4.26  80  96     0.08%   0.005   5.74   0      0    ``ENERGY_STOP=both``
+\                          50  96     2.81%   0.173   5.74   0      0    ``ENERGY_STOP=both``
+                                                                         ``ENERGY_THRESH=50``
+no stop, limit 6    -4.06  80  96     3.83%   0.213   6.00   0.0208 0    ``ENERGY_STOP=none``
+                                                                         ``ENERGY_LIMIT=6``
+                                                                         ``ENERGY_ES_N0=-4.06``
+\                          50  96     18.11%  0.899   6.00   0.0208 0    the same and
+                                                                         ``ENERGY_THRESH=50``
+=================== ====== === ====== ======= ======= ====== ====== ==== ======================
+
+The targets are a saving of at least 15% and at most three mean full
+iterations. The saving counts the forward-metric and boundary accesses
+together, and the decided-state column counts word reads and writes per
+decoded bit. The mean
+full iterations were the same with early state decision on and off in every
+run. "FER off" is the frame error rate of the same jobs with early state
+decision off, and "lost" counts the frames that fail only with it. No run
+gained a frame.
+
+Each run of 96 frames took 3.5 to 6.2 minutes on three simulators of a
+shared machine.
+
+* At the firmware setting T = 80 no stop rule meets the 15% target. The
+  sign count alone comes closest with 9.30%, and it needs 7.99 full
+  iterations. The target of three mean iterations is missed in every
+  configuration, by 5.74 with the CRC stop and by more without it.
+* T = 50 passes 15% with the sign count alone (23.80%) and without a stop
+  (18.11%), and ``make energy`` reports the target as met for those two runs.
+  No frame of these 96 was lost, but the model loses six and five frames in
+  1,000 at the same points (section "Saving under each stop rule"), so this
+  setting does not count as meeting the target, and firmware must not use it.
+* With the CRC stop, the sign count changes nothing. Every job prints the
+  same ``ENERGY`` line with and without it, because the CRC passes before
+  three sign-stable iterations in each of these jobs.
+* The CRC-stop rows give the same per-bit figures as the runs made before
+  the stop rule was a make variable.
+* None of the 96 jobs at -4.26 dB failed without early state decision,
+  against 0.8% of the model's 1,000 frames there, and two of the 96 at
+  -4.06 dB failed, against 2.2%. Both are within the counting error of 96
+  frames.
 
 Without early state decision, every job read and wrote its forward-metric
-arrays exactly K times per half-iteration. The block's counters agree with the
-model (2.76% and 0.07% on the 1,000 frames of section "Saving under each stop
-rule"), so the miss is one of the decision rule and not of the RTL. The
-boundary accesses do not change with early state decision and dilute the
-saving slightly. The forward-metric figures at T = 50 equal those of the run
-before the boundary accesses were counted.
+arrays exactly K times per half-iteration. The block's savings lie within
+two points of the model's, which were measured on other frames (section
+"Saving under each stop rule": 0.07% and 2.68% with the CRC stop, with or
+without the sign count, 8.07% and 22.09% with the sign count alone, 3.26% and
+16.79% without a stop, at T = 80 and 50). The miss is therefore one of the
+decision rule and not of the RTL. The boundary accesses do not change with
+early state decision and dilute the saving slightly.
 
 Iterations at the 1% point
 --------------------------
