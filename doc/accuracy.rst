@@ -643,7 +643,8 @@ We ran every stop rule at T = 80 and at T = 50, both with S = 4, at the Es/N0
 of the model study in section "Saving under each stop rule": -4.26 dB with a
 limit of eight for the rules with a stop, and -4.06 dB with a limit of six
 without one. The last column gives the variables of each ``make energy``
-run. Every job of every run passed the scoreboard against the model.
+run, and the first eight rows use the default seeds 1 to 6. Every job of
+every run passed the scoreboard against the model.
 
 =================== ====== === ====== ======= ======= ====== ====== ==== ======================
 configuration       Es/N0  T   frames saving  decided iter-  FER    lost variables
@@ -663,24 +664,31 @@ no stop, limit 6    -4.06  80  96     3.83%   0.213   6.00   0.0208 0    ``ENERG
                                                                          ``ENERGY_ES_N0=-4.06``
 \                          50  96     18.11%  0.899   6.00   0.0208 0    the same and
                                                                          ``ENERGY_THRESH=50``
+sign count 3        -4.26  80  480    8.56%   0.581   8.00   0.0083 0    ``ENERGY_STOP=sign``,
+                                                                         seeds 7 to 36
 =================== ====== === ====== ======= ======= ====== ====== ==== ======================
 
 The targets are a saving of at least 15% and at most three mean full
 iterations. The saving counts the forward-metric and boundary accesses
 together, and the decided-state column counts word reads and writes per
-decoded bit. The mean
-full iterations were the same with early state decision on and off in every
-run. "FER off" is the frame error rate of the same jobs with early state
-decision off, and "lost" counts the frames that fail only with it. No run
-gained a frame.
+decoded bit. The mean full iterations were the same with early state decision
+on and off in every run. "FER off" is the frame error rate of the same jobs
+with early state decision off, and "lost" counts the frames that fail only
+with it. No run gained a frame.
 
 Each run of 96 frames took 3.5 to 6.2 minutes on three simulators of a
-shared machine.
+shared machine. The sign-count rule at T = 80, which comes closest to the
+target, was run again on 480 other frames in 77 minutes:
 
-* At the firmware setting T = 80 no stop rule meets the 15% target. The
-  sign count alone comes closest with 9.30%, and it needs 7.99 full
-  iterations. The target of three mean iterations is missed in every
-  configuration, by 5.74 with the CRC stop and by more without it.
+.. code-block:: text
+
+   make energy ENERGY_STOP=sign ENERGY_SEEDS="$(seq -s ' ' 7 36)"
+
+* At the firmware setting T = 80 no stop rule meets the 15% target. The sign
+  count alone comes closest with 9.30% on seeds 1 to 6 and 8.56% on seeds 7 to
+  36, and it needs 7.99 and 8.00 full iterations. The target of three mean
+  iterations is missed in every configuration, with 5.74 with the CRC stop
+  and more without it.
 * T = 50 passes 15% with the sign count alone (23.80%) and without a stop
   (18.11%), and ``make energy`` reports the target as met for those two runs.
   No frame of these 96 was lost, but the model loses six and five frames in
@@ -691,10 +699,12 @@ shared machine.
   three sign-stable iterations in each of these jobs.
 * The CRC-stop rows give the same per-bit figures as the runs made before
   the stop rule was a make variable.
-* None of the 96 jobs at -4.26 dB failed without early state decision,
-  against 0.8% of the model's 1,000 frames there, and two of the 96 at
-  -4.06 dB failed, against 2.2%. Both are within the counting error of 96
-  frames.
+* None of the 96 jobs of seeds 1 to 6 at -4.26 dB failed without early
+  state decision, and four of the 480 of seeds 7 to 36 did (0.83%), against
+  0.8% of the model's 1,000 frames there. Two of the 96 at -4.06 dB failed,
+  against 2.2%. These are within the counting error of the frame counts, and
+  the block runs have too few frames to show the losses that the model finds
+  at T = 50.
 
 Without early state decision, every job read and wrote its forward-metric
 arrays exactly K times per half-iteration. The block's savings lie within
