@@ -122,15 +122,18 @@ are on in every test were checked by those same runs.
      - high
      - Decisions take effect in the pass that makes them. Start iteration and
        threshold are studied in the bit-exact model before the RTL. The
-       threshold that loses no frame in any stop mode (T = 80) saves 0.1% to
-       8% by stop mode, so the 15% target is listed as missed.
+       threshold that loses no frame in any stop mode (T = 80) saves 0.08%
+       to 9.3% on the block by stop mode, so the 15% target is listed as
+       missed.
      - ``make esd-study``, ``make energy`` (accuracy note, sections "Early
        state decision" and "Energy run")
-     - run, target missed: ``make energy`` checked all 96 jobs of both runs
-       against the model and then failed its own 15% check with a saving of
-       0.08% at T = 80 (2.9% at T = 50), a listed known issue. ``make
-       esd-study`` ran every stop mode at the 1% point (accuracy note,
-       section "Saving under each stop rule")
+     - run, target missed: ``make energy`` ran every stop rule at T = 80 and
+       T = 50, checked every job against the model and failed its own 15%
+       check at T = 80 in each (0.08% with the CRC stop, with or without the
+       sign count, 9.30% with the sign count alone, 3.83% without a stop), a
+       listed known issue. ``make esd-study`` ran every stop mode at the 1%
+       point in the model (accuracy note, sections "Energy run" and "Saving
+       under each stop rule")
    * - DR10
      - A job that fails before its first soft-buffer write (LLR read error,
        parameter error) lets the next job combine with a soft buffer that

@@ -366,12 +366,15 @@ first half-iteration, a conflict, saturation, two walks), it checks the
 property on the job and fails as a test precondition when it does not hold,
 so the test cannot pass without reaching its case.
 
-The ``energy`` test takes ``+ES_N0``, ``+ESD``, ``+ESD_THRESH`` and
-``+ESD_START``. Its jobs are K = 6,144, (f1, f2) = (263, 480), rv 0, Ncb = KW,
-E = 18,444, CRC24A with CRC stopping, limit 8, log-MAP and sign count 0, with
-payload and noise from the seed alone, so one seed gives the same jobs with
-early state decision on and off. Each job prints one ``ENERGY`` line with its
-half-iterations, stop reason, status, CRC result and the eleven counters.
+The ``energy`` test takes ``+ES_N0``, ``+ESD``, ``+ESD_THRESH``,
+``+ESD_START``, ``+STOP`` (``crc``, ``sign``, ``both`` or ``none``), ``+SIGN``
+and ``+ITER_LIMIT``, by default the CRC stop, a sign count of 3 where the sign
+rule is on, and a limit of 8. Its jobs are K = 6,144, (f1, f2) = (263, 480),
+rv 0, Ncb = KW, E = 18,444, CRC24A and log-MAP, with payload and noise from
+the seed alone, so one seed gives the same jobs with early state decision on
+and off. Each job prints one ``ENERGY`` line with its half-iterations, stop
+reason, status, CRC result, the bit errors of its decoded buffer against the
+transmitted block and the eleven counters.
 
 The block dispatches a job only when the job ahead can no longer halt, so in
 ``halt_several`` the second halting job of a group is dispatched after the

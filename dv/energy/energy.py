@@ -35,7 +35,8 @@ def run_seed(args, seed, esd):
                f"+ES_N0={args.es_n0}", f"+ESD={esd}", f"+ESD_THRESH={args.thresh}",
                f"+ESD_START={args.start}", f"+STOP={args.stop}", f"+SIGN={args.sign}",
                f"+ITER_LIMIT={args.limit}", f"+STN_QPP_TABLE={args.qpp}",
-               f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+               f"+verilator+seed+{seed}", "+verilator+rand+reset+2",
+               f"+verilator+coverage+file+{log[:-4]}.cov.dat"]
     problems = []
     try:
         result = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
