@@ -128,11 +128,11 @@ takes about 17 minutes).
 | fixed-point log-MAP against floating-point log-MAP at 10% FER, K = 6,144, rate 1/3, six iterations | 0.172 dB | at most 0.2 dB | `make accuracy` |
 | the same with early state decision at T = 50, S = 4 | 0.173 dB | at most 0.2 dB | `make accuracy` |
 | frames lost to early state decision from -4.3 to -3.6 dB, without a stop and with the CRC stop, T = 80 (T = 50) | 0 of 9,000 in each (10 and 8 of 4,000) | none | `make esd-study`, `make esd-loss` |
-| mean full iterations at the 1% FER point: CRC stop, CRC stop and sign count, sign count of 3 alone, no stop | 5.86 (5.74 on the block), 5.86, 8.00, 6 | at most 3 | `make accuracy`, `make energy`, `make esd-study` |
-| state-metric accesses saved by early state decision at the 1% FER point, T = 80: CRC stop, CRC stop and sign count, sign count alone, no stop | 0.08% on the block, 0.07%, 8.1%, 3.3% | at least 15% | `make energy`, `make esd-study` |
-| the same at T = 50, which loses frames | 2.8% on the block, 2.7%, 22.1%, 16.8% | at least 15% | `make energy`, `make esd-study` |
-| decided-state memory accesses per bit at that point, T = 80, in the same order | 0.005, 0.005, 0.55, 0.19 | | `make energy`, `make esd-study` |
-| line and branch coverage of the RTL | 99.7% and 99.5% | at least 90% | `make coverage` |
+| mean full iterations at the 1% FER point: CRC stop, CRC stop and sign count, sign count of 3 alone, no stop | block 5.74, 5.74, 7.99, 6.00; model 5.86, 5.86, 8.00, 6 | at most 3 | `make energy`, `make esd-study` |
+| state-metric accesses saved by early state decision at the 1% FER point, T = 80, in the same order | block 0.08%, 0.08%, 9.30% (8.56% on 480 further frames), 3.83%; model 0.07%, 0.07%, 8.1%, 3.3% | at least 15% | `make energy`, `make esd-study` |
+| the same at T = 50, which loses frames in the model | block 2.81%, 2.81%, 23.80%, 18.11%; model 2.7%, 2.7%, 22.1%, 16.8% | at least 15% | `make energy`, `make esd-study` |
+| decided-state memory accesses per bit at that point, T = 80, in the same order | block 0.005, 0.005, 0.628, 0.213 | | `make energy` |
+| line and branch coverage of the RTL | 100.0% and 100.0% | at least 90% | `make coverage` |
 | mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
 | forward ACS loop slack at the slow corner, before layout | 8.96 ns | at least 0 | `make timing` |
 | worst setup slack of the block at the slow corner, before layout | 4.22 ns | at least 0 | `make timing` |
@@ -141,9 +141,10 @@ takes about 17 minutes).
 | netlist replay of test `gls` (K = 40, a HARQ pair at K = 512, an encode job) against the model | pass, 3,678 bytes and 64 completion words | pass | `make gls` |
 
 The savings count forward-metric and boundary-metric accesses together
-(`doc/accuracy.rst`). The model rows of the stop modes other than the CRC
-stop come from `make esd-study` on 1,000 frames each at -4.26 dB, and at
--4.06 dB without a stop, where these frames fail 2.2% rather than 1%. No stop configuration meets either energy target at a
+(`doc/accuracy.rst`). The block rows come from `make energy` on 96 frames per
+setting, and the model rows from `make esd-study` on 1,000 frames, at
+-4.26 dB, and at -4.06 dB without a stop, where these frames fail about 2%
+rather than 1%. No stop configuration meets either energy target at a
 threshold that loses no frames, and the CRC stop with T = 80 comes furthest
 from them. Implementation details are in `doc/implementation.rst`, the
 accuracy method in `doc/accuracy.rst`, and the mutant table in
@@ -152,13 +153,17 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 ## Known issues
 
 - Early state decision at the setting that loses no frame (T = 80, S = 4)
-  saves 0.08% of state-metric accesses at the 1% FER point with the CRC stop
-  (`make energy`), 8.1% with the sign count of 3 alone and 3.3% with six
-  iterations and no stop (`make esd-study`), against a target of at least
-  15%. T = 50 saves 22% and 17% in the last two but loses frames, because a
+  saves 0.08% of state-metric accesses at the 1% FER point on the block with
+  the CRC stop, with or without the sign count, 9.30% (8.56% on 480 further
+  frames) with the sign count of 3 alone and 3.83% with six iterations and no
+  stop (`make energy`), against a target of at least 15%. T = 50 passes 15%
+  in the last two on the block but loses frames in the model, because a
   decision rests on forward metrics alone and one wrong a-priori value can
-  pass a lower threshold (`doc/accuracy.rst`, section "Frames lost to early
-  state decision").
+  pass a lower threshold (`doc/accuracy.rst`, sections "Energy run" and
+  "Frames lost to early state decision").
+- `make energy` judges the saving alone and runs 96 frames per setting by
+  default, too few to show frame losses at the 1% point. Losses are measured
+  in the model (`make esd-study`).
 - The mean number of full iterations at the 1% FER point is 5.86 with the
   CRC stop, with or without the sign count, 8.00 with the sign count alone and
   6 without a stop, against at most 3. A floating-point decoder with an ideal
@@ -170,8 +175,6 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 - The accuracy with early state decision has not been measured again at the
   new default T = 80 (`make accuracy`). On the loss-study frames T = 80 fails
   exactly the frames that the decoder without it fails.
-- The energy test of the testbench (`make energy`) runs the CRC stop only.
-  The other stop modes are measured in the model only.
 - Boundary-memory accesses at decided window boundaries are not skipped,
   because the boundary vectors hold backward metrics that decisions do not
   change, and skipping them would change decoded values (`doc/esd.rst`,
@@ -196,16 +199,24 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   ring slots, and the ownership proof replaces the readers, CRC unit and
   packer of `stn_stop` by free models. Both take reset only in the first
   cycle, so these parts rest on simulation (`doc/formal.rst`).
+- `make formal-order` and `make formal-own` prove by k-induction with base
+  cases of 6 and 8 cycles, shorter than the first dispatch from reset, so a
+  fault there shows as an undecided induction step rather than as a trace
+  from reset. The target still fails on it.
 - In simulation the progress of jobs is checked only by a 2^18-cycle watchdog
   (`stn_csr.a_head_progress`). The bounds of 58 and 232 cycles are formal
   results for the harness timing only.
 - `make coverage` does not measure the 30 if and case arms that leave an RTL
   function by `return`, because Verilator 5.052 never counts them. They are
   excluded with that reason in `dv/coverage/exclusions.txt`.
-- Seven reachable coverage points in `stn_sched` and `stn_stop` have no test
-  (`doc/coverage.rst`): report back-pressure in three places, a stop verdict
-  in `DEC_START`, the load margin at its maximum, a saturated access counter,
-  and a half-iteration ending with a full verdict queue.
+- `make coverage` excludes two arms that the rules of the neighbouring units
+  rule out: the report hold of `stn_sched` behind a completion port that
+  `stn_csr` keeps ready out of reset, and a half-iteration ending in
+  `stn_stop` with both verdict-queue entries full, which would need a third
+  buffer (`doc/coverage.rst`).
+- The saturation of the SRAM access counters is tested only with job totals
+  preloaded by `make test-sched`, because no job makes 2^32 accesses of one
+  class.
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
 - The unit layouts of the final RTL have not finished (`make pnr
@@ -224,15 +235,17 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 - Before layout, 393 pins violate the maximum slew (`make timing`), all of
   them SRAM macro inputs in `stn_llrmem` and in the engines' boundary-metric
   macros. Whether any remain after routing is not known.
-- The netlist replay (`make gls`) starts its flops at 0. From X it fails at
-  cycle 410, where the 4-state cell models give X on `k0_sum_r[14]` of
-  `stn_ratedm`, a register without reset whose synthesized logic reads its
-  own value on two paths that cancel. The netlist test from X through reset
-  passes.
+- The netlist replay (`make gls`) checks only what its jobs reach. AXI
+  errors, K = 6,144, repeated circular-buffer walks and a reset in traffic
+  are never run on the netlist.
+- Some counters that are loaded at the start of each job and read only while
+  it runs have no reset (`rows_left_r` and `remaining_r` of `stn_stop`,
+  `count1_r`, `count2_r` and `chunk_count_r` of `stn_enc`, `run_cycles_r` of
+  `stn_sched`). From X they became known in the netlist runs, but the rule
+  that control state is reset asks for a reset on them.
 - The netlist test replays the inputs that the class-based testbench gave the
   RTL instead of running that testbench on the netlist, because a Verilator
-  build of the 372,049-cell netlist did not finish its front end in 43
-  minutes.
+  build of the netlist did not finish its front end in 43 minutes.
 - `.ci/run` took 37 minutes against the aim of half an hour, measured with
   layouts running on the same machine. The mutant rows, each of which
   rebuilds its unit testbench, and the coverage rebuild of the unit
