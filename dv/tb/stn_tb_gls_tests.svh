@@ -10,13 +10,15 @@ class stn_tb_gls_tests extends stn_tb_cover_tests;
     else super.run(name);
   endtask
 
-  // K = 40, a HARQ pair at K = 512 on two soft buffers, and an encode job, kept short
-  // because the netlist runs slowly. With +GLS_STIMULUS and +GLS_EXPECT it also writes every
-  // block input, sampled on the falling edge, and the model's values of every output byte and
-  // completion word, for the replay of the same run on the netlist.
+  // K = 40, a HARQ pair at K = 512 on two soft buffers, an encode job and a K = 512 job with a
+  // 24-bit CRC and early state decision, kept short because the netlist runs slowly. With
+  // +GLS_STIMULUS and +GLS_EXPECT it also writes every block input, sampled on the falling edge,
+  // and the model's values of every output byte and completion word, for the replay of the same
+  // run on the netlist.
   task gls();
     stn_tb_job             list[$];
     stn_tb_job             first;
+    stn_tb_job             crc_job;
     int                    rvs[$];
     string                 path;
     int                    stimulus;
@@ -32,6 +34,37 @@ class stn_tb_gls_tests extends stn_tb_cover_tests;
     rvs.push_back(2);
     harq_chain(list, first, rvs, 1'b0, 1'b0, 100);
     list.push_back(encode_job(256, 1));
+
+    // CRC stop with early state decision
+    // The firmware setting T = 80, S = 4 decided no stage in 50 channels drawn here, because the
+    // CRC stop ends nearly all of them before iteration 4, so T = 60 from iteration 1 is used.
+    // The channel is drawn again until the model reads a decided state back before the CRC stop.
+    for (int t = 0; t < 100; t++) begin
+      real eb_n0 = env.range(5, 60) / 10.0;
+      crc_job = env.gen.make(512);
+      crc_job.d.f = '0;
+      crc_job.d.crc_len = CRC_LEN_W'(24);
+      crc_job.d.crc_poly = CRC_MAX'('h864CFB);
+      crc_job.d.crc_stop = 1'b1;
+      crc_job.d.sign_count = '0;
+      crc_job.d.iter_limit = ITER_W'(ITER_MAX);
+      crc_job.d.sb_write = 1'b0;
+      crc_job.d.ncb = CB_W'(stn_rm_model::kw(512));
+      crc_job.d.e = CB_W'(stn_rm_model::max_e(512, 0, stn_rm_model::kw(512)));
+      set_esd(crc_job, 60, 1);
+      crc_job.es_n0 = eb_n0 + 10.0 * $log10(real'(512) / real'(crc_job.d.e));
+      env.gen.make_llr(crc_job);
+      env.expect_result(crc_job);
+      if (crc_job.exp.stop == STOP_CRC && crc_job.exp.half_iters inside {[3 : 6]} &&
+          crc_job.acc_exp[ACC_DECIDED_RD] > 0)
+        break;
+    end
+    require(crc_job, crc_job.exp.stop == STOP_CRC && crc_job.acc_exp[ACC_DECIDED_RD] > 0,
+            "CRC stop after a decided state was read back");
+    env.place(crc_job);
+    env.load(crc_job);
+    list.push_back(crc_job);
+
     foreach (list[i]) require(list[i], list[i].exp.status == STATUS_OK, "status OK");
     require(list[2], list[2].d.harq && list[2].d.sb_write, "HARQ with soft-buffer write");
 
