@@ -210,8 +210,8 @@ Results
 
 The synthesis and timing rows come from one ``make synth`` and one ``make
 timing`` run on the final RTL (with early state decision, the encoder and the
-state metrics in the 64-word macros). Synthesis ran with ``SYN_JOBS=3`` on an
-8-core machine that other jobs and two layouts kept loaded.
+state metrics in the 64-word macros). Synthesis ran with ``SYN_JOBS=2`` on an
+8-core machine that other jobs and layouts kept loaded.
 
 .. list-table::
    :header-rows: 1
@@ -221,25 +221,28 @@ state metrics in the 64-word macros). Synthesis ran with ``SYN_JOBS=3`` on an
      - Value
      - Measured by
    * - ``stn_top`` standard cells
-     - 372,049
+     - 370,813
      - ``make synth``
    * - ``stn_top`` flip-flops
-     - 69,972
+     - 69,974
      - ``make synth``
    * - ``stn_top`` SRAM macros
      - 96
      - ``make synth``
    * - ``stn_top`` area, cells and macros
-     - 6.40 and 4.14 mm\ :sup:`2`
+     - 6.41 and 4.14 mm\ :sup:`2`
      - ``make synth``
-   * - ``make synth`` wall time, ``SYN_JOBS=3``
-     - 17 min (10 min of processor time)
+   * - ``make synth`` wall time, ``SYN_JOBS=2``
+     - 9.0 min
      - ``make synth``
    * - ``stn_top`` worst setup slack at the slow corner, before layout
-     - 4.215 ns, no failing endpoint
+     - 4.254 ns, no failing endpoint
      - ``make timing``
    * - ``stn_top`` forward and backward ACS loops
      - 8.962 and 8.523 ns
+     - ``make timing``
+   * - ``make timing`` wall time
+     - 3.1 min
      - ``make timing``
    * - ``stn_top`` maximum slew and capacitance violations, before layout
      - 393 and 0
@@ -250,7 +253,9 @@ valid gating of ``stn_dma`` to ``o_axi_awvalid``, ``o_axi_wvalid`` and
 ``o_axi_arvalid``. It is a path from input to output, so it gets only the 40%
 of the period left by the two port delays. The worst register path ends in
 the rate-matching walk of ``stn_enc`` (``u_walk.active_r``) at 4.46 ns, and
-the next ones in the address walk of ``stn_ratedm`` (``u_walk.group_r``).
+the next ones in the same walk (``u_walk.issued_r``, from 4.84 ns) and in the
+address walk of ``stn_ratedm`` (``u_walk.col_count_r`` and
+``u_walk.geom_next_r``, from 5.19 ns).
 
 All 393 slew violations are at SRAM macro inputs, which are driven by a
 single weak cell before the layout flow buffers them: 288 bit-mask pins
@@ -400,17 +405,35 @@ run once by hand, and it failed on all eleven outputs and six enables, so
 the netlist does start from X.
 
 ``make gls-test`` checks the netlist against the reference model. The
-class-based testbench runs test ``gls`` on the RTL (three decode jobs, K = 40
-and a HARQ pair at K = 512 on two soft buffers, the second with redundancy
-version 2, and an encode job at K = 256), with its scoreboard against the
-model as in every top-level test. With ``+GLS_STIMULUS`` and
-``+GLS_EXPECT`` the test also writes every input of the block on every
-cycle, and the model's values of every decoded byte, soft-buffer byte,
-encoded byte and completion word. ``dv/gls/stn_gls_replay_tb.sv`` feeds the
-recorded inputs to the netlist cycle by cycle, from X and through the same
-10 cycles of reset as the testbench. It keeps the bytes of every AXI4 write
-burst in a memory image, and at the end compares each of the model's bytes
-with the image. It compares every AXI4-Lite read of a completion word with
+class-based testbench runs test ``gls`` on the RTL, with its scoreboard
+against the model as in every top-level test. The test has these jobs:
+
+* a decode job at K = 40,
+* a HARQ pair at K = 512 on two soft buffers, the second with redundancy
+  version 2,
+* an encode job at K = 256,
+* a decode job at K = 512 with a 24-bit CRC, the CRC stop and early state
+  decision.
+
+The last job takes the netlist through the CRC and sweep readers of
+``stn_stop`` and through the decisions of ``stn_esd``, its decided-state
+memory and the forward-metric accesses that decided stages skip. Its channel
+is drawn again until the model ends the job by the CRC in three to six
+half-iterations after reading a decided state back. With seed 1 the job
+stops after five half-iterations, with 76 decided-state words written, 3 read,
+and 158 forward-metric reads and 158 writes skipped. The firmware setting
+T = 80, S = 4 (interface note, section "Early state decision settings")
+decided no stage in the first 50 channels of the same draw. The CRC stop
+ended 47 of them before the fourth iteration, and the other three decided
+nothing, so the job uses T = 60 from the first iteration.
+
+With ``+GLS_STIMULUS`` and ``+GLS_EXPECT`` the test also writes every input
+of the block on every cycle, and the model's values of every decoded byte,
+soft-buffer byte, encoded byte and completion word.
+``dv/gls/stn_gls_replay_tb.sv`` feeds the recorded inputs to the netlist
+cycle by cycle, from X and through the same 10 cycles of reset as the
+testbench. It keeps the bytes of every AXI4 write burst in a memory image,
+and at the end compares each of the model's bytes with the image. It compares every AXI4-Lite read of a completion word with
 the model, exactly, except the cycle count (above zero) and the
 dropped-access counter (within the model's bound), as the scoreboard does.
 It also fails on X or Z on the eleven control outputs after the reset. The
@@ -446,23 +469,26 @@ machine, so the model's values are carried to Icarus through files.
      - 11 outputs and 6 enables known for 200 cycles, PASS
      - ``make gls-reset``
    * - netlist from X against the model, test ``gls``
-     - 4,166 cycles, 3,678 bytes and 64 completion words, none wrong, PASS
+     - 5,288 cycles, 3,742 bytes and 80 completion words, none wrong, PASS
      - ``make gls-test``
    * - Icarus build and run of the reset test
-     - 0.7 min (4.0 GB) and 0.8 min (1.5 GB)
+     - 0.7 min (4.0 GB) and 0.8 to 1.7 min (1.5 GB)
      - ``make gls-reset``
    * - Icarus build and run of the netlist test
-     - 0.7 min (4.0 GB) and 8.8 to 9.5 min (1.5 GB)
+     - 0.7 min (4.0 GB) and 34 min (1.5 GB)
      - ``make gls-test``
-   * - ``make gls``, both tests with their builds
-     - 12 min
+   * - ``make gls``, both tests and the RTL run of test ``gls``, Icarus
+       builds up to date
+     - 36 min
      - ``make gls``
 
-The times were taken on a machine loaded by layouts and other builds. The
-range of the netlist test comes from two runs on the same netlist.
-``make gls`` starts from the netlist of ``make synth`` (9.0 min with
-``SYN_JOBS=2``) and the built top-level testbench (4.2 min with two jobs),
-and rebuilds them first when they are out of date.
+The times were taken on a machine loaded by layouts and other builds, where
+the netlist test at ``nice -n 10`` got about a fifth of one core when it was
+sampled. The Icarus build times and the shorter reset time are those of the
+run before the CRC job was added, on the same netlist. ``make gls`` starts from the netlist of
+``make synth`` (9.0 min with ``SYN_JOBS=2``) and the built top-level
+testbench (4.2 to 6.4 min with two jobs), and rebuilds them first when they
+are out of date.
 
 Area by unit
 ------------
@@ -483,8 +509,8 @@ macro areas are those of the Liberty files.
      - Cell area (mm\ :sup:`2`)
      - Macro area (mm\ :sup:`2`)
    * - ``stn_csr``
-     - 35,958
-     - 8,078
+     - 35,962
+     - 8,076
      - 1
      - 0.661
      - 0.049
@@ -495,10 +521,10 @@ macro areas are those of the Liberty files.
      - 1.312
      - 0.000
    * - ``stn_ratedm``
-     - 39,382
+     - 39,272
      - 7,640
      - 0
-     - 0.688
+     - 0.689
      - 0.000
    * - ``stn_enc``, without its ``stn_qpp``
      - 9,364
@@ -519,10 +545,10 @@ macro areas are those of the Liberty files.
      - 0.204
      - 0.000
    * - ``stn_llrmem``
-     - 3,150
+     - 2,993
      - 366
      - 56
-     - 0.050
+     - 0.049
      - 2.352
    * - ``stn_siso``, each of four, without its ``stn_esd``
      - 18,101 to 19,149
@@ -531,16 +557,16 @@ macro areas are those of the Liberty files.
      - 0.309 to 0.326
      - 0.298
    * - ``stn_esd``, each of four
-     - 7,242
-     - 1,307
+     - 7,191
+     - 1,308
      - 1
-     - 0.124
+     - 0.125
      - 0.080
    * - ``stn_stop``
-     - 66,253
+     - 65,484
      - 13,437
      - 0
-     - 1.184
+     - 1.186
      - 0.000
    * - ``stn_sched``
      - 18,997
@@ -555,10 +581,10 @@ macro areas are those of the Liberty files.
      - 0.000
      - 0.000
    * - Total
-     - 372,049
-     - 69,972
+     - 370,813
+     - 69,974
      - 96
-     - 6.399
+     - 6.407
      - 4.137
 
 Each engine holds its state metrics in three ``RM_IHPSG13_2P_64x32_c2``
