@@ -132,7 +132,7 @@ layout flow buffers and resizes them before it places the cells.
 Layout
 ------
 
-The block has about 372,000 cells, far past the 40,000 cells at which the
+The block has about 371,000 cells, far past the 40,000 cells at which the
 specification lets the flow run unit by unit, so ``make pnr`` lays out one unit
 at a time. ``UNIT`` names the unit and ``NUM_CORES`` the threads of the flow.
 

@@ -110,8 +110,8 @@ Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 `make esd-study`, `make esd-loss`, `make iter-study`, `make energy`,
 `make fer-model`, `make synth`, `make timing`, `make timing-siso`,
 `make pnr UNIT=<unit>` (one unit a run, `doc/implementation.rst`) and
-`make gls` (the netlist tests, about 12 minutes after `make synth`, which
-takes about 17 minutes).
+`make gls` (the netlist tests, 12 to 36 minutes after `make synth`, which
+takes about 9 minutes, depending on the load of the machine).
 
 ## Measured results
 
@@ -135,10 +135,10 @@ takes about 17 minutes).
 | line and branch coverage of the RTL | 100.0% and 100.0% | at least 90% | `make coverage` |
 | mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
 | forward ACS loop slack at the slow corner, before layout | 8.96 ns | at least 0 | `make timing` |
-| worst setup slack of the block at the slow corner, before layout | 4.22 ns | at least 0 | `make timing` |
-| synthesized block: cells, flip-flops, SRAM macros, area | 372,049, 69,972, 96, 10.5 mm² | | `make synth` |
+| worst setup slack of the block at the slow corner, before layout | 4.25 ns | at least 0 | `make timing` |
+| synthesized block: cells, flip-flops, SRAM macros, area | 370,813, 69,974, 96, 10.5 mm² | | `make synth` |
 | netlist from X through reset, every control output known | pass | pass | `make gls` |
-| netlist replay of test `gls` (K = 40, a HARQ pair at K = 512, an encode job) against the model | pass, 3,678 bytes and 64 completion words | pass | `make gls` |
+| netlist replay of test `gls` from X (K = 40, a HARQ pair at K = 512, an encode job, a K = 512 job with the CRC stop and early state decision) against the model | pass, 3,742 bytes and 80 completion words | pass | `make gls` |
 
 The savings count forward-metric and boundary-metric accesses together
 (`doc/accuracy.rst`). The block rows come from `make energy` on 96 frames per
@@ -235,6 +235,10 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 - Before layout, 393 pins violate the maximum slew (`make timing`), all of
   them SRAM macro inputs in `stn_llrmem` and in the engines' boundary-metric
   macros. Whether any remain after routing is not known.
+- The netlist test runs early state decision at T = 60 from the first
+  iteration, not at the firmware setting T = 80, S = 4, which decided no
+  stage in 50 K = 512 channels that the CRC stop ends early. Its CRC job reads
+  back only 3 decided-state words.
 - The netlist replay (`make gls`) checks only what its jobs reach. AXI
   errors, K = 6,144, repeated circular-buffer walks and a reset in traffic
   are never run on the netlist.
