@@ -60,6 +60,14 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
+# Without the repair after global routing, the repair after clock-tree
+# synthesis is the last one, and with the padding it left -0.01 ns on the
+# path from u_esd.stage_r to o_acc_metric_wr. It therefore aims 0.3 ns past
+# zero for stn_siso, to cover what routing adds.
+ifeq ($(STN_TOP),stn_siso)
+export SETUP_SLACK_MARGIN = 0.3
+endif
+
 # The first global route of stn_llrmem ended with 78 overflowed edges, all in the
 # channels at the pin edges of its 56 macros. A 40 um halo widens those channels.
 ifeq ($(STN_TOP),stn_llrmem)
