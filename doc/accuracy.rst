@@ -341,14 +341,13 @@ every stop mode, and a run can be extended by more jobs later.
 The first two runs took T = 50 and 80 with S = 4 (``ESD_STUDY_THRESHOLDS`` and
 ``ESD_STUDY_STARTS``). The other two added T = 80 and the decoder without early
 state decision on 1,000 more frames at each point from -4.0 to -3.6 dB, so
-T = 50 ran on 4,000 frames and T = 80 on 9,000 in each stop mode. The
-machine was shared, so these are the counts that three processes could decode
-in the time we had, and not the several thousand per point that a rate of
-1e-3 needs. A point of 1,750 frames without a loss bounds the loss rate below
-1.7e-3 (95% confidence), and one of 750 frames below 4e-3. The runs used the model before the known-start-state
-rule. Every lost frame was replayed with the final model and is lost there as
-well, and the rule can only change the extrinsics of stages 1 and 2 of
-engine 0.
+T = 50 ran on 4,000 frames and T = 80 on 9,000 in each stop mode. A point of
+1,750 frames without a loss bounds the loss rate below 1.7e-3 (95%
+confidence), and one of 750 frames below 4e-3, so section "Loss at the
+firmware setting" repeats T = 80 at the three upper points with 5,000 frames
+each. These four runs used the model before the known-start-state rule.
+Every lost frame was replayed with the final model and is lost there as well,
+and the rule can only change the extrinsics of stages 1 and 2 of engine 0.
 
 Each setting is compared with the decoder without early state decision on its
 own frames, whose FER is given beside it.
@@ -489,13 +488,57 @@ nothing. Where the previous state is certain, a threshold of 80 asks for a
 wrong ``G`` of at least 49 together with a wrong parity value of full size at
 the input that decides, or a wrong ``G`` close to saturation.
 
+Loss at the firmware setting
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran T = 80 and S = 4 again with the final model at -3.8, -3.7 and -3.6 dB,
+on 5,000 frames at each point, without a stop and with the CRC stop:
+
+.. code-block:: text
+
+   make esd-study ESD_STUDY_NAME=none6_upper ESD_STUDY_STOP=none ESD_STUDY_LIMIT=6 \
+     ESD_STUDY_ES_N0="-3.8 -3.7 -3.6" ESD_STUDY_FRAMES=5000 ESD_STUDY_THRESHOLDS=80
+   make esd-study ESD_STUDY_NAME=crc8_upper ESD_STUDY_STOP=crc ESD_STUDY_LIMIT=8 \
+     ESD_STUDY_ES_N0="-3.8 -3.7 -3.6" ESD_STUDY_FRAMES=5000 ESD_STUDY_THRESHOLDS=80
+
+The jobs of a point are seeded as in the runs above, so the first 1,750 frames
+of each point are theirs. They include the four frames that T = 50 lost there
+without a stop and the two it lost with the CRC stop.
+
+========== ====== ======= ======== ==== ====== ======= ======== ==== ====== ==========
+\                 six iterations, no stop      CRC stop, limit 8
+----------------- ---------------------------- ---------------------------------------
+Es/N0 (dB) frames FER off FER T=80 lost saving FER off FER T=80 lost saving iterations
+========== ====== ======= ======== ==== ====== ======= ======== ==== ====== ==========
+-3.80      5,000  0.0000  0.0000   0    14.62% 0.0000  0.0000   0    0.18%  3.887
+-3.70      5,000  0.0000  0.0000   0    19.14% 0.0000  0.0000   0    0.23%  3.636
+-3.60      5,000  0.0000  0.0000   0    23.44% 0.0000  0.0000   0    0.24%  3.420
+========== ====== ======= ======== ==== ====== ======= ======== ==== ====== ==========
+
+The columns are those of the tables above, and the last one gives the mean
+number of full iterations with the CRC stop, which is the same with and
+without early state decision at every point.
+
+* T = 80 lost none of the 15,000 frames in either stop mode, and the decoder
+  without early state decision failed none of them either.
+* A point of 5,000 frames without a loss bounds the loss rate below 6e-4
+  (95% confidence), and the 15,000 frames of the three points bound a rate
+  common to them below 2e-4.
+* The savings agree with the shorter runs, for example 14.62% without a stop
+  at -3.8 dB against 14.63% on 1,750 frames.
+
+The points from -4.3 to -3.9 dB were not run again at T = 80, so the figures
+there are those of the first two tables of this section, from 250 to 1,500
+frames per point on the earlier model.
+
 Firmware rule
 ~~~~~~~~~~~~~
 
 The interface note, section "Early state decision settings", gives firmware
 T = 80 and S = 4 in every stop mode, and the accuracy and energy runs use
-them (``ACCURACY_ESD_THRESH`` and ``ENERGY_THRESH`` are 80). At the measured
-points T = 80 lost no frame in any stop mode. It gives up 3% to 5% of saving
+them (``ACCURACY_ESD_THRESH`` and ``ENERGY_THRESH`` are 80). T = 80 lost no
+frame at any measured point in any stop mode, and none of 15,000 from -3.8 to
+-3.6 dB without a stop or with the CRC stop. It gives up 3% to 5% of saving
 with the CRC stop, and most of it at the 1% point without a stop or with the
 sign count alone (section "Saving under each stop rule").
 
