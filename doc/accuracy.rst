@@ -140,20 +140,20 @@ accuracy`` with the frame counts above. The value is the linear interpolation,
 sigma is its counting error, and the quadratic column gives the fit that checks
 the interpolation.
 
-The early-state-decision rows come from a later run of the log_map_esd sweep
-alone, at its four points from -4.3 to -4.0 dB with the full 1,500 frames
-each, on two processes in 24 minutes:
+The early-state-decision rows come from a later run at the default T = 80
+and S = 4. It simulated the float, log_map and log_map_esd sweeps at their
+points from -4.5 to -4.0 dB with the full frame counts, 24,144 frames on three
+processes in 86 minutes:
 
 .. code-block:: text
 
-   make accuracy ACCURACY_RUNS=log_map_esd ACCURACY_ESD_THRESH=50 \
-     ACCURACY_ARGS="--window -4.3 -4.0 --reuse <points.txt of the full run>"
+   make accuracy ACCURACY_JOBS=3 ACCURACY_RUNS=float,log_map,log_map_esd \
+     ACCURACY_ARGS="--window -4.5 -4.0"
 
-The float and log_map points of that run were taken from the full run through
-``--reuse`` and not simulated again. They are seeded and neither decoder
-changed, so a new simulation gives the same counts. Because max_log and
-crc_stop were not run, that run reports them as not run and ends with a
-failure.
+The point table of the full run was not kept for ``--reuse``, so float and
+log_map were simulated again. They gave the counts of the full run at every
+point, as their seeds require. Because max_log and crc_stop were not run, that
+run reports them as not run and ends with a failure.
 
 ========================================= ======= ====== ========= ====== ======= =================
 quantity                                  value   sigma  quadratic target result  measured by
@@ -163,9 +163,9 @@ fixed log-MAP, Es/N0 at FER 10% (dB)      -4.180  0.004  -4.173                 
 fixed max-log, Es/N0 at FER 10% (dB)      -4.040  0.008  -4.034                   ``make accuracy``
 gap, fixed log-MAP against float (dB)     0.172   0.006  0.175     0.2    met     ``make accuracy``
 gap, fixed max-log against float (dB)     0.312   0.009  0.314                    ``make accuracy``
-fixed log-MAP with early state decision   -4.179  0.004  -4.185                   ``make accuracy``
-(T = 50, S = 4), Es/N0 at FER 10% (dB)
-gap, fixed log-MAP with early state       0.173   0.006  0.163     0.2    met     ``make accuracy``
+fixed log-MAP with early state decision   -4.180  0.004  -4.173                   ``make accuracy``
+(T = 80, S = 4), Es/N0 at FER 10% (dB)
+gap, fixed log-MAP with early state       0.172   0.006  0.175     0.2    met     ``make accuracy``
 decision against float (dB)
 CRC stop, Es/N0 at FER 1% (dB)            -4.261  0.008  -4.258                   ``make accuracy``
 CRC stop, mean full iterations at FER 1%  5.86                     3      missed  ``make accuracy``
@@ -180,15 +180,16 @@ CRC stop, mean full iterations at FER 1%  5.86                     3      missed
   "Iterations at the 1% point" shows that an ideal stop cannot meet it either.
 * Max-log with scale 11/16 costs another 0.14 dB against the fixed log-MAP
   decoder. It has no target of its own.
-* Early state decision at the former default (T = 50, S = 4) keeps the
-  accuracy target with a gap of 0.173 dB. On the same frames it fails at most
-  two more frames in 1,500 at -4.3 to -4.1 dB, but at -4.0 dB it fails 14
-  frames where the decoder without it fails 3. Section "Frames lost to early
-  state decision" measures this floor up to -3.6 dB and replaces the default
-  by T = 80. The accuracy run has not been repeated at T = 80. On the frames
-  of that section, T = 80 fails exactly the frames that the decoder without
-  early state decision fails at every point from -4.3 to -3.6 dB, so its FER
-  curve there is that of the decoder without it.
+* Early state decision at the default (T = 80, S = 4) keeps the accuracy
+  target with the gap of the decoder without it, 0.172 dB. On the same frames
+  it fails exactly as many frames at each point from -4.5 to -4.0 dB, so its
+  crossing and quadratic fit are those of log_map.
+* The former default, T = 50, gave a gap of 0.173 dB in a run of the
+  log_map_esd sweep from -4.3 to -4.0 dB (``ACCURACY_ESD_THRESH=50``, with
+  float and log_map taken through ``--reuse``). It failed at most two more
+  frames in 1,500 than log_map at -4.3 to -4.1 dB, but 14 against 3 at
+  -4.0 dB. Section "Frames lost to early state decision" measures that floor
+  and why the default moved to T = 80.
 
 We have not split the log-MAP gap by source (channel quantization, 8-bit
 extrinsics, the correction table, 32-stage windows with boundary vectors from
@@ -199,19 +200,19 @@ Points
 ------
 
 FER per point, with the mean full iterations of the CRC run in the last
-column.
+column. The log_map_esd column is the run at T = 80.
 
 =========== ========== ========== ========== =========== ========== ===========
 Es/N0 (dB)  float      log_map    max_log    log_map_esd crc_stop   iterations
 =========== ========== ========== ========== =========== ========== ===========
 -4.7        0.9844
 -4.6        0.8467     0.9940
--4.5        0.5576     0.9413     0.9980                 0.4796     7.57
--4.4        0.2051     0.7473     0.9680                 0.1436     6.86
+-4.5        0.5576     0.9413     0.9980     0.9413      0.4796     7.57
+-4.4        0.2051     0.7473     0.9680     0.7473      0.1436     6.86
 -4.3        0.0469     0.4213     0.8320     0.4213      0.0248     6.13
--4.2        0.0078     0.1393     0.5000     0.1400      0.0024     5.45
--4.1        0.0020     0.0273     0.2540     0.0287      0          4.92
--4.0        0          0.0020     0.0540     0.0093      0          4.53
+-4.2        0.0078     0.1393     0.5000     0.1393      0.0024     5.45
+-4.1        0.0020     0.0273     0.2540     0.0273      0          4.92
+-4.0        0          0.0020     0.0540     0.0020      0          4.53
 -3.9                   0.0007     0.0200
 -3.8                              0
 =========== ========== ========== ========== =========== ========== ===========
