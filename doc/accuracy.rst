@@ -140,20 +140,20 @@ accuracy`` with the frame counts above. The value is the linear interpolation,
 sigma is its counting error, and the quadratic column gives the fit that checks
 the interpolation.
 
-The early-state-decision rows come from a later run of the log_map_esd sweep
-alone, at its four points from -4.3 to -4.0 dB with the full 1,500 frames
-each, on two processes in 24 minutes:
+The early-state-decision rows come from a later run at the default T = 80
+and S = 4. It simulated the float, log_map and log_map_esd sweeps at their
+points from -4.5 to -4.0 dB with the full frame counts, 24,144 frames on three
+processes in 86 minutes:
 
 .. code-block:: text
 
-   make accuracy ACCURACY_RUNS=log_map_esd ACCURACY_ESD_THRESH=50 \
-     ACCURACY_ARGS="--window -4.3 -4.0 --reuse <points.txt of the full run>"
+   make accuracy ACCURACY_JOBS=3 ACCURACY_RUNS=float,log_map,log_map_esd \
+     ACCURACY_ARGS="--window -4.5 -4.0"
 
-The float and log_map points of that run were taken from the full run through
-``--reuse`` and not simulated again. They are seeded and neither decoder
-changed, so a new simulation gives the same counts. Because max_log and
-crc_stop were not run, that run reports them as not run and ends with a
-failure.
+The point table of the full run was not kept for ``--reuse``, so float and
+log_map were simulated again. They gave the counts of the full run at every
+point, as their seeds require. Because max_log and crc_stop were not run, that
+run reports them as not run and ends with a failure.
 
 ========================================= ======= ====== ========= ====== ======= =================
 quantity                                  value   sigma  quadratic target result  measured by
@@ -163,9 +163,9 @@ fixed log-MAP, Es/N0 at FER 10% (dB)      -4.180  0.004  -4.173                 
 fixed max-log, Es/N0 at FER 10% (dB)      -4.040  0.008  -4.034                   ``make accuracy``
 gap, fixed log-MAP against float (dB)     0.172   0.006  0.175     0.2    met     ``make accuracy``
 gap, fixed max-log against float (dB)     0.312   0.009  0.314                    ``make accuracy``
-fixed log-MAP with early state decision   -4.179  0.004  -4.185                   ``make accuracy``
-(T = 50, S = 4), Es/N0 at FER 10% (dB)
-gap, fixed log-MAP with early state       0.173   0.006  0.163     0.2    met     ``make accuracy``
+fixed log-MAP with early state decision   -4.180  0.004  -4.173                   ``make accuracy``
+(T = 80, S = 4), Es/N0 at FER 10% (dB)
+gap, fixed log-MAP with early state       0.172   0.006  0.175     0.2    met     ``make accuracy``
 decision against float (dB)
 CRC stop, Es/N0 at FER 1% (dB)            -4.261  0.008  -4.258                   ``make accuracy``
 CRC stop, mean full iterations at FER 1%  5.86                     3      missed  ``make accuracy``
@@ -180,15 +180,16 @@ CRC stop, mean full iterations at FER 1%  5.86                     3      missed
   "Iterations at the 1% point" shows that an ideal stop cannot meet it either.
 * Max-log with scale 11/16 costs another 0.14 dB against the fixed log-MAP
   decoder. It has no target of its own.
-* Early state decision at the former default (T = 50, S = 4) keeps the
-  accuracy target with a gap of 0.173 dB. On the same frames it fails at most
-  two more frames in 1,500 at -4.3 to -4.1 dB, but at -4.0 dB it fails 14
-  frames where the decoder without it fails 3. Section "Frames lost to early
-  state decision" measures this floor up to -3.6 dB and replaces the default
-  by T = 80. The accuracy run has not been repeated at T = 80. On the frames
-  of that section, T = 80 fails exactly the frames that the decoder without
-  early state decision fails at every point from -4.3 to -3.6 dB, so its FER
-  curve there is that of the decoder without it.
+* Early state decision at the default (T = 80, S = 4) keeps the accuracy
+  target with the gap of the decoder without it, 0.172 dB. On the same frames
+  it fails exactly as many frames at each point from -4.5 to -4.0 dB, so its
+  crossing and quadratic fit are those of log_map.
+* The former default, T = 50, gave a gap of 0.173 dB in a run of the
+  log_map_esd sweep from -4.3 to -4.0 dB (``ACCURACY_ESD_THRESH=50``, with
+  float and log_map taken through ``--reuse``). It failed at most two more
+  frames in 1,500 than log_map at -4.3 to -4.1 dB, but 14 against 3 at
+  -4.0 dB. Section "Frames lost to early state decision" measures that floor
+  and why the default moved to T = 80.
 
 We have not split the log-MAP gap by source (channel quantization, 8-bit
 extrinsics, the correction table, 32-stage windows with boundary vectors from
@@ -199,19 +200,19 @@ Points
 ------
 
 FER per point, with the mean full iterations of the CRC run in the last
-column.
+column. The log_map_esd column is the run at T = 80.
 
 =========== ========== ========== ========== =========== ========== ===========
 Es/N0 (dB)  float      log_map    max_log    log_map_esd crc_stop   iterations
 =========== ========== ========== ========== =========== ========== ===========
 -4.7        0.9844
 -4.6        0.8467     0.9940
--4.5        0.5576     0.9413     0.9980                 0.4796     7.57
--4.4        0.2051     0.7473     0.9680                 0.1436     6.86
+-4.5        0.5576     0.9413     0.9980     0.9413      0.4796     7.57
+-4.4        0.2051     0.7473     0.9680     0.7473      0.1436     6.86
 -4.3        0.0469     0.4213     0.8320     0.4213      0.0248     6.13
--4.2        0.0078     0.1393     0.5000     0.1400      0.0024     5.45
--4.1        0.0020     0.0273     0.2540     0.0287      0          4.92
--4.0        0          0.0020     0.0540     0.0093      0          4.53
+-4.2        0.0078     0.1393     0.5000     0.1393      0.0024     5.45
+-4.1        0.0020     0.0273     0.2540     0.0273      0          4.92
+-4.0        0          0.0020     0.0540     0.0020      0          4.53
 -3.9                   0.0007     0.0200
 -3.8                              0
 =========== ========== ========== ========== =========== ========== ===========
@@ -341,14 +342,13 @@ every stop mode, and a run can be extended by more jobs later.
 The first two runs took T = 50 and 80 with S = 4 (``ESD_STUDY_THRESHOLDS`` and
 ``ESD_STUDY_STARTS``). The other two added T = 80 and the decoder without early
 state decision on 1,000 more frames at each point from -4.0 to -3.6 dB, so
-T = 50 ran on 4,000 frames and T = 80 on 9,000 in each stop mode. The
-machine was shared, so these are the counts that three processes could decode
-in the time we had, and not the several thousand per point that a rate of
-1e-3 needs. A point of 1,750 frames without a loss bounds the loss rate below
-1.7e-3 (95% confidence), and one of 750 frames below 4e-3. The runs used the model before the known-start-state
-rule. Every lost frame was replayed with the final model and is lost there as
-well, and the rule can only change the extrinsics of stages 1 and 2 of
-engine 0.
+T = 50 ran on 4,000 frames and T = 80 on 9,000 in each stop mode. A point of
+1,750 frames without a loss bounds the loss rate below 1.7e-3 (95%
+confidence), and one of 750 frames below 4e-3, so section "Loss at the
+firmware setting" repeats T = 80 at the three upper points with 5,000 frames
+each. These four runs used the model before the known-start-state rule.
+Every lost frame was replayed with the final model and is lost there as well,
+and the rule can only change the extrinsics of stages 1 and 2 of engine 0.
 
 Each setting is compared with the decoder without early state decision on its
 own frames, whose FER is given beside it.
@@ -489,13 +489,57 @@ nothing. Where the previous state is certain, a threshold of 80 asks for a
 wrong ``G`` of at least 49 together with a wrong parity value of full size at
 the input that decides, or a wrong ``G`` close to saturation.
 
+Loss at the firmware setting
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran T = 80 and S = 4 again with the final model at -3.8, -3.7 and -3.6 dB,
+on 5,000 frames at each point, without a stop and with the CRC stop:
+
+.. code-block:: text
+
+   make esd-study ESD_STUDY_NAME=none6_upper ESD_STUDY_STOP=none ESD_STUDY_LIMIT=6 \
+     ESD_STUDY_ES_N0="-3.8 -3.7 -3.6" ESD_STUDY_FRAMES=5000 ESD_STUDY_THRESHOLDS=80
+   make esd-study ESD_STUDY_NAME=crc8_upper ESD_STUDY_STOP=crc ESD_STUDY_LIMIT=8 \
+     ESD_STUDY_ES_N0="-3.8 -3.7 -3.6" ESD_STUDY_FRAMES=5000 ESD_STUDY_THRESHOLDS=80
+
+The jobs of a point are seeded as in the runs above, so the first 1,750 frames
+of each point are theirs. They include the four frames that T = 50 lost there
+without a stop and the two it lost with the CRC stop.
+
+========== ====== ======= ======== ==== ====== ======= ======== ==== ====== ==========
+\                 six iterations, no stop      CRC stop, limit 8
+----------------- ---------------------------- ---------------------------------------
+Es/N0 (dB) frames FER off FER T=80 lost saving FER off FER T=80 lost saving iterations
+========== ====== ======= ======== ==== ====== ======= ======== ==== ====== ==========
+-3.80      5,000  0.0000  0.0000   0    14.62% 0.0000  0.0000   0    0.18%  3.887
+-3.70      5,000  0.0000  0.0000   0    19.14% 0.0000  0.0000   0    0.23%  3.636
+-3.60      5,000  0.0000  0.0000   0    23.44% 0.0000  0.0000   0    0.24%  3.420
+========== ====== ======= ======== ==== ====== ======= ======== ==== ====== ==========
+
+The columns are those of the tables above, and the last one gives the mean
+number of full iterations with the CRC stop, which is the same with and
+without early state decision at every point.
+
+* T = 80 lost none of the 15,000 frames in either stop mode, and the decoder
+  without early state decision failed none of them either.
+* A point of 5,000 frames without a loss bounds the loss rate below 6e-4
+  (95% confidence), and the 15,000 frames of the three points bound a rate
+  common to them below 2e-4.
+* The savings agree with the shorter runs, for example 14.62% without a stop
+  at -3.8 dB against 14.63% on 1,750 frames.
+
+The points from -4.3 to -3.9 dB were not run again at T = 80, so the figures
+there are those of the first two tables of this section, from 250 to 1,500
+frames per point on the earlier model.
+
 Firmware rule
 ~~~~~~~~~~~~~
 
 The interface note, section "Early state decision settings", gives firmware
 T = 80 and S = 4 in every stop mode, and the accuracy and energy runs use
-them (``ACCURACY_ESD_THRESH`` and ``ENERGY_THRESH`` are 80). At the measured
-points T = 80 lost no frame in any stop mode. It gives up 3% to 5% of saving
+them (``ACCURACY_ESD_THRESH`` and ``ENERGY_THRESH`` are 80). T = 80 lost no
+frame at any measured point in any stop mode, and none of 15,000 from -3.8 to
+-3.6 dB without a stop or with the CRC stop. It gives up 3% to 5% of saving
 with the CRC stop, and most of it at the 1% point without a stop or with the
 sign count alone (section "Saving under each stop rule").
 
