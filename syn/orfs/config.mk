@@ -51,11 +51,12 @@ ifeq ($(STN_TOP),stn_siso)
 export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
-# The global route of stn_siso has no overflow, but its second run ended three
-# detailed-route iterations with 7,710 Metal2 shorts and spacing faults at the
-# pins of abutting cells in the dense add-compare-select logic. One site of
-# padding on each side of every cell leaves room for that pin access.
-ifeq ($(STN_TOP),stn_siso)
+# The global routes of these units have no overflow, but without padding the
+# detailed router started with thousands of Metal2 shorts and spacing faults at
+# the pins of abutting cells (stn_siso 20,520, stn_csr 14,364 after the first
+# iteration) and cleared them too slowly. One site of padding on each side of
+# every cell leaves room for that pin access.
+ifneq ($(filter $(STN_TOP),stn_siso stn_csr stn_stop stn_dma stn_ratedm),)
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
