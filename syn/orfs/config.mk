@@ -51,5 +51,14 @@ ifeq ($(STN_TOP),stn_siso)
 export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
+# stn_qpp is a dense mesh of 13-bit modular adders with no macro. Its global
+# route has no overflow, but the detailed router starts with about one Metal2
+# short or spacing fault per net at the pins of abutting cells. Padding every
+# cell by one site in detailed placement leaves room for that pin access.
+ifeq ($(STN_TOP),stn_qpp)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
+
 # Decap cells break rule M1.b in the KLayout deck, so filler cells only
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
