@@ -185,6 +185,11 @@ of the period on each side. The settings that matter are:
   the 3D maze router of OpenROAD), so this unit keeps the repair after clock
   tree synthesis and is signed off after routing like the others.
 
+``stn_qpp`` alone pads every cell by two sites on each side in global
+placement and by one in detailed placement
+(``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` and
+``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``). Its result below gives the reason.
+
 ``syn/orfs/pdn.tcl`` is the platform grid (Metal1 rails, TopMetal1 and
 TopMetal2 stripes and ring) with a grid for the SRAM macros added. The macros
 bring ``VDD!``, ``VDDARRAY!`` and ``VSS!`` up as vertical Metal4 straps and
@@ -295,8 +300,8 @@ library limits after routing.
      -
      -
      -
-     - stopped in detailed routing, 23,124 violations after the first
-       iteration
+     - second run, with cell padding: no router violation after eight
+       iterations, antenna repair and the corner report not finished
    * - ``stn_sched``
      -
      -
@@ -367,6 +372,31 @@ the output ``o_acc_decided_rd`` through more than 20 cells, and it gets only
 the 70% of the period left by the output delay. The earlier engine, before
 early state decision and the 64-word state-metric macros, routed with
 5.53 ns of setup slack.
+
+The first ``stn_qpp`` run ended its first detailed-routing iteration with
+23,124 violations, about one per net, where ``stn_sched`` had 0.59 and
+``stn_siso`` 0.60. The unit is not congested as a whole. Its global route had
+no overflow on any layer, with Metal2 and Metal3 28% used and Metal4 and
+Metal5 1%. Most of the violations were Metal2 spacing faults (10,870) and
+Metal2 shorts (8,517) where the router reaches the cell pins. The unit has no
+macro and is made of about 60 modular adders and subtractors of 13 bits.
+Flip-flops take 21% of its cell area (45% in ``stn_sched``), and the rest is
+small two- and three-input cells, so it has 0.28 pins per square micron of
+cell area where ``stn_sched`` has 0.23. The cell padding of ``stn_qpp``
+leaves free sites between neighbouring cells for that pin access, and it was
+the only change for the second run. Its placement density target became 0.66
+with the padding counted (0.48 before), at the same 35% core utilization.
+The detailed router then went from 20,033 violations after the first
+iteration to 10,922, 9,888, 657 and 14 after the next four. Eleven Metal2
+violations at one place, between ``bwd_pi_r[0]`` and two unnamed nets, stayed
+through two more iterations, and the eighth iteration left none. The flow
+then repairs antennas and routes the changed nets again. The first repair
+(10 antenna violations) was routed again with no violation left, and the
+second (2 antenna violations) was still running when these notes were
+written, so the unit has no sign-off figures yet. With two threads on the
+loaded machine, the second run took about 2 h 40 min from synthesis to the
+end of the first antenna repair, of which 2 h 1 min was the first pass of
+the detailed router with its pin access.
 
 The units were laid out on an 8-core machine with 24 GB, two at a time with
 four and two threads, while other jobs kept it loaded, so the wall times are
