@@ -53,9 +53,10 @@ endif
 
 # The global routes of these units have no overflow, but without padding the
 # detailed router started with thousands of Metal2 shorts and spacing faults at
-# the pins of abutting cells (stn_qpp 23,124, stn_siso 20,520 and stn_csr
-# 14,364 after the first iteration) and cleared them too slowly. One site of
-# padding on each side of every cell leaves room for that pin access.
+# the pins of abutting cells, about one a net in stn_qpp, and 20,520 in
+# stn_siso and 14,364 in stn_csr after the first iteration. Padding every cell
+# by one site on each side in detailed placement leaves room for that pin
+# access.
 ifneq ($(filter $(STN_TOP),stn_siso stn_qpp stn_csr stn_stop stn_dma stn_ratedm),)
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
