@@ -164,8 +164,8 @@ at a time. ``UNIT`` names the unit and ``NUM_CORES`` the threads of the flow.
 ``stn_dma`` and ``stn_stop`` are above 40,000 cells. Both are laid out whole,
 with the same settings as the other units.
 
-``syn/orfs/config.mk`` and ``syn/orfs/constraint.sdc`` are the same for every
-unit. Every unit reads the whole file list of ``stn_top``, and slang
+One ``syn/orfs/config.mk`` and one ``syn/orfs/constraint.sdc`` serve every
+unit, with a few settings for named units below. Every unit reads the whole file list of ``stn_top``, and slang
 elaborates only the hierarchy below ``STN_TOP``, which the make target sets
 to ``UNIT``. The ports of a unit get the constraints of the block ports, 30%
 of the period on each side. The settings that matter are:
@@ -183,12 +183,21 @@ of the period on each side. The settings that matter are:
 * ``SKIP_INCREMENTAL_REPAIR = 1`` for ``stn_siso`` alone. Its first run
   stopped in the repair after global routing with GRT-0183 (heap underflow in
   the 3D maze router of OpenROAD), so this unit keeps the repair after clock
-  tree synthesis and is signed off after routing like the others.
+  tree synthesis and is signed off after routing like the others. That repair
+  aims 0.3 ns past zero (``SETUP_SLACK_MARGIN``) for this unit, to cover what
+  routing adds.
 
-``stn_qpp`` alone pads every cell by two sites on each side in global
-placement and by one in detailed placement
-(``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` and
-``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``). Its result below gives the reason.
+Without padding, the detailed router started with thousands of Metal2 shorts
+and spacing faults at the pins of abutting cells (about one a net in
+``stn_qpp``, 20,520 in ``stn_siso`` and 14,364 in ``stn_csr`` after the
+first iteration), although the global routes had no overflow. ``stn_siso``,
+``stn_qpp``, ``stn_csr``, ``stn_stop``, ``stn_dma`` and ``stn_ratedm``
+therefore pad every cell by two sites on each side in global placement and by
+one in detailed placement (``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` and
+``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``). ``stn_sched`` and ``stn_enc`` ran
+without it. The first global route of ``stn_llrmem`` ended with 78 overflowed
+edges, all in the channels at the pin edges of its 56 macros, so that unit
+has a macro halo of 40 um.
 
 ``syn/orfs/pdn.tcl`` is the platform grid (Metal1 rails, TopMetal1 and
 TopMetal2 stripes and ring) with a grid for the SRAM macros added. The macros
