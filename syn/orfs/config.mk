@@ -76,5 +76,12 @@ ifeq ($(STN_TOP),stn_llrmem)
 export MACRO_PLACE_HALO = 40 40
 endif
 
+# The antenna repair after global routing of the padded stn_csr stopped in the
+# router with the same GRT-0183 fault, so that unit repairs antennas after
+# detailed routing only
+ifeq ($(STN_TOP),stn_csr)
+export MAX_REPAIR_ANTENNAS_ITER_GRT =
+endif
+
 # Decap cells break rule M1.b in the KLayout deck, so filler cells only
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
