@@ -528,9 +528,33 @@ without early state decision at every point.
 * The savings agree with the shorter runs, for example 14.62% without a stop
   at -3.8 dB against 14.63% on 1,750 frames.
 
-The points from -4.3 to -3.9 dB were not run again at T = 80, so the figures
-there are those of the first two tables of this section, from 250 to 1,500
-frames per point on the earlier model.
+The points from -4.3 to -3.9 dB then ran again with the final model on 1,000
+frames each, in both stop modes:
+
+.. code-block:: text
+
+   make esd-study ESD_STUDY_NAME=none6_low ESD_STUDY_STOP=none ESD_STUDY_LIMIT=6 \
+     ESD_STUDY_ES_N0="-4.3 -4.2 -4.1 -4.0 -3.9" ESD_STUDY_FRAMES=1000 ESD_STUDY_THRESHOLDS=80
+   make esd-study ESD_STUDY_NAME=crc8_low ESD_STUDY_STOP=crc ESD_STUDY_LIMIT=8 \
+     ESD_STUDY_ES_N0="-4.3 -4.2 -4.1 -4.0 -3.9" ESD_STUDY_FRAMES=1000 ESD_STUDY_THRESHOLDS=80
+
+========== ====== ======= ======== ==== ====== ======= ======== ==== ====== ==========
+\                 six iterations, no stop      CRC stop, limit 8
+----------------- ---------------------------- ---------------------------------------
+Es/N0 (dB) frames FER off FER T=80 lost saving FER off FER T=80 lost saving iterations
+========== ====== ======= ======== ==== ====== ======= ======== ==== ====== ==========
+-4.30      1,000  0.385   0.385    0    0.11%  0.028   0.028    0    0.05%  6.095
+-4.20      1,000  0.143   0.143    0    0.64%  0.003   0.003    0    0.09%  5.465
+-4.10      1,000  0.041   0.041    0    2.12%  0.000   0.000    0    0.11%  4.960
+-4.00      1,000  0.002   0.002    0    5.26%  0.000   0.000    0    0.11%  4.529
+-3.90      1,000  0.001   0.001    0    9.57%  0.001   0.001    0    0.17%  4.168
+========== ====== ======= ======== ==== ====== ======= ======== ==== ====== ==========
+
+T = 80 lost none of these 5,000 frames in either stop mode, and failed
+exactly the frames that the decoder without it failed. Together with the
+upper points, the final model at T = 80 lost no frame of 20,000 from -4.3 to
+-3.6 dB in either stop mode. The lower points have 1,000 frames each, which
+bounds a loss rate there below 3e-3 per point (95% confidence).
 
 Firmware rule
 ~~~~~~~~~~~~~

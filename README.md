@@ -127,7 +127,7 @@ takes about 9 minutes, depending on the load of the machine).
 | encode job at K = 6,144, E = 18,444, first fetch to completion | 8,057 to 8,063 cycles | at most 26,000 | `make latency-enc` |
 | fixed-point log-MAP against floating-point log-MAP at 10% FER, K = 6,144, rate 1/3, six iterations | 0.172 dB | at most 0.2 dB | `make accuracy` |
 | the same with early state decision at T = 80, S = 4 | 0.172 dB | at most 0.2 dB | `make accuracy` |
-| frames lost to early state decision at T = 80, without a stop and with the CRC stop | 0 of 15,000 in each at -3.8 to -3.6 dB (5,000 per point); 0 of 250 to 1,500 per point at -4.3 to -3.9 dB on the model before the known-start-state rule (T = 50: 10 and 8 of 4,000) | none | `make esd-study`, `make esd-loss` |
+| frames lost to early state decision at T = 80, without a stop and with the CRC stop | 0 of 20,000 in each from -4.3 to -3.6 dB (5,000 per point from -3.8 to -3.6 dB, 1,000 per point below); T = 50 lost 10 and 8 of 4,000 | none | `make esd-study`, `make esd-loss` |
 | mean full iterations at the 1% FER point: CRC stop, CRC stop and sign count, sign count of 3 alone, no stop | block 5.74, 5.74, 7.99, 6.00; model 5.86, 5.86, 8.00, 6 | at most 3 | `make energy`, `make esd-study` |
 | state-metric accesses saved by early state decision at the 1% FER point, T = 80, in the same order | block 0.08%, 0.08%, 9.30% (8.56% on 480 further frames), 3.83%; model 0.07%, 0.07%, 8.1%, 3.3% | at least 15% | `make energy`, `make esd-study` |
 | the same at T = 50, which loses frames in the model | block 2.81%, 2.81%, 23.80%, 18.11%; model 2.7%, 2.7%, 22.1%, 16.8% | at least 15% | `make energy`, `make esd-study` |
@@ -170,10 +170,9 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   stop still needs 4.59 there (`make iter-study`), so stopping alone cannot
   meet the target.
 - The frame-loss study at T = 80 ran 5,000 frames per point from -3.8 to
-  -3.6 dB with the final model, but only 250 to 1,500 per point from -4.3 to
-  -3.9 dB, on the model before the known-start-state rule, because the shared
-  machine could not fit the lower points again (`doc/accuracy.rst`, section
-  "Frames lost to early state decision").
+  -3.6 dB but 1,000 per point from -4.3 to -3.9 dB, which bounds a loss rate
+  there only below 3e-3 per point (`doc/accuracy.rst`, section "Frames lost
+  to early state decision").
 - `make accuracy` compares frame counts with and without early state
   decision, not the same frames, so the claim that T = 80 fails exactly the
   frames the decoder without it fails rests on `make esd-study`.
