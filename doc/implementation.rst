@@ -165,10 +165,11 @@ at a time. ``UNIT`` names the unit and ``NUM_CORES`` the threads of the flow.
 with the same settings as the other units.
 
 One ``syn/orfs/config.mk`` and one ``syn/orfs/constraint.sdc`` serve every
-unit, with a few settings for named units below. Every unit reads the whole file list of ``stn_top``, and slang
-elaborates only the hierarchy below ``STN_TOP``, which the make target sets
-to ``UNIT``. The ports of a unit get the constraints of the block ports, 30%
-of the period on each side. The settings that matter are:
+unit, with a few settings for named units below. Every unit reads the whole
+file list of ``stn_top``, and slang elaborates only the hierarchy below
+``STN_TOP``, which the make target sets to ``UNIT``. The ports of a unit get
+the constraints of the block ports, 30% of the period on each side. The
+settings that matter are:
 
 * ``SYNTH_HDL_FRONTEND = slang`` and ``SYNTH_ARGS = -noabc``,
 * ``CORNERS = slow fast``, so setup is repaired and reported at 1.08 V, 125 C
@@ -280,12 +281,13 @@ give the violations left after routing.
 Layout results
 --------------
 
-Each row below is the output of ``syn/pnr_report.py`` at the end of ``make
-pnr UNIT=<unit>``, on the final RTL. Slack is in ns, at 15.625 ns with the
-port delays of the constraint file, after routing with the extracted
-parasitics. Setup is the worst setup slack and hold the worst hold slack at
-each corner. The slew and capacitance columns count the pins over the
-library limits after routing.
+Each row below with figures is the output of ``syn/pnr_report.py`` at the end
+of ``make pnr UNIT=<unit>``, on the final RTL. Slack is in ns, at 15.625 ns
+with the port delays of the constraint file, after routing with the
+extracted parasitics. Setup is the worst setup slack and hold the worst hold
+slack at each corner. The slew and capacitance columns count the pins over
+the library limits after routing. A unit without figures has not reached the
+corner report.
 
 .. list-table::
    :header-rows: 1
@@ -306,41 +308,7 @@ library limits after routing.
      -
      -
      -
-     - first run stopped in global routing on GRT-0183, second run not finished
-   * - ``stn_qpp``
-     -
-     -
-     -
-     -
-     -
-     -
-     - second run, with cell padding: no router violation after eight
-       iterations, antenna repair and the corner report not finished
-   * - ``stn_sched``
-     -
-     -
-     -
-     -
-     -
-     -
-     - stopped in detailed routing, one violation left after seven
-       iterations
-   * - ``stn_enc``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run
-   * - ``stn_csr``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - not signed off (see below)
    * - ``stn_llrmem``
      -
      -
@@ -348,15 +316,7 @@ library limits after routing.
      -
      -
      -
-     - not run
-   * - ``stn_ratedm``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run
+     - not signed off, routed with no violation, in antenna repair
    * - ``stn_dma``
      -
      -
@@ -364,7 +324,7 @@ library limits after routing.
      -
      -
      -
-     - not run
+     - not signed off, stopped in placement
    * - ``stn_stop``
      -
      -
@@ -372,49 +332,110 @@ library limits after routing.
      -
      -
      -
-     - not run
+     - not signed off, stopped in placement
+   * - ``stn_csr``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not signed off, third run in detailed routing
+   * - ``stn_ratedm``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not signed off, second run in detailed routing
+   * - ``stn_sched``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not signed off, routed with no violation, in antenna repair
+   * - ``stn_qpp``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not signed off, third run in detailed routing
+   * - ``stn_enc``
+     - 2.714, 5.708
+     - 0.091, 0.054
+     - 0, 0
+     - 0, 0
+     - 15,381, 3
+     - 37%
+     - pass, first run
 
-No unit has been laid out to the end on the final RTL yet, so the table has
-no figures. The ``stn_qpp`` and ``stn_sched`` runs were stopped in detailed
-routing to free the machine for the CI run, so neither result is a miss of
-the unit. The first run of ``stn_siso`` reached global routing in 1 h
-33 min with four threads. After clock tree synthesis its worst setup slack
-was 0.62 ns and its worst hold slack 0.200 ns (the repair margin), with
-parasitics estimated from placement, which is not a sign-off figure. The
-worst setup path runs from ``u_esd.stage_r`` of the early state decision to
-the output ``o_acc_decided_rd`` through more than 20 cells, and it gets only
-the 70% of the period left by the output delay. The earlier engine, before
-early state decision and the 64-word state-metric macros, routed with
-5.53 ns of setup slack.
+``stn_enc`` passed on its first run, with no slew or capacitance violation
+left. It took 3 h 23 min with two threads on the loaded machine.
 
-The first ``stn_qpp`` run ended its first detailed-routing iteration with
-23,124 violations, about one per net, where ``stn_sched`` had 0.59 and
-``stn_siso`` 0.60. The unit is not congested as a whole. Its global route had
-no overflow on any layer, with Metal2 and Metal3 28% used and Metal4 and
-Metal5 1%. Most of the violations were Metal2 spacing faults (10,870) and
-Metal2 shorts (8,517) where the router reaches the cell pins. The unit has no
-macro and is made of about 60 modular adders and subtractors of 13 bits.
-Flip-flops take 21% of its cell area (45% in ``stn_sched``), and the rest is
-small two- and three-input cells, so it has 0.28 pins per square micron of
-cell area where ``stn_sched`` has 0.23. The cell padding of ``stn_qpp``
-leaves free sites between neighbouring cells for that pin access, and it was
-the only change for the second run. Its placement density target became 0.66
-with the padding counted (0.48 before), at the same 35% core utilization.
-The detailed router then went from 20,033 violations after the first
-iteration to 10,922, 9,888, 657 and 14 after the next four. Eleven Metal2
-violations at one place, between ``bwd_pi_r[0]`` and two unnamed nets, stayed
-through two more iterations, and the eighth iteration left none. The flow
-then repairs antennas and routes the changed nets again. The first repair
-(10 antenna violations) was routed again with no violation left, and the
-second (2 antenna violations) was still running when these notes were
-written, so the unit has no sign-off figures yet. With two threads on the
-loaded machine, the second run took about 2 h 40 min from synthesis to the
-end of the first antenna repair, of which 2 h 1 min was the first pass of
-the detailed router with its pin access.
+``stn_llrmem`` (second run, 40 um macro halo) and ``stn_sched`` routed with no
+detailed-router violation left, ``stn_sched`` after eight iterations (16,360,
+7,591, 7,054, 894, 49, 1, 1, 0), but both were still in the antenna repair,
+which routes the changed nets again, at the end of the work, so neither reached
+its corner report.
 
-The units were laid out on an 8-core machine with 24 GB, two at a time with
-four and two threads, while other jobs kept it loaded, so the wall times are
-long.
+No other unit has sign-off figures. What the runs of the units without
+figures reached:
+
+* ``stn_siso``. The first run stopped in the repair after global routing on
+  GRT-0183. The second, without that repair, left 20,520, 8,863 and 7,710
+  detailed-router violations after its first three iterations, most of them
+  Metal2 shorts and spacing faults at cell pins, and was stopped because each
+  iteration took 15 to 55 minutes. The third, with cell padding, reached -0.01
+  ns of setup slack after clock-tree synthesis on the path from
+  ``u_esd.stage_r`` through the early-state-decision logic to the output
+  ``o_acc_metric_wr``, with parasitics estimated from placement. The repair
+  could not close it, even when aiming 0.3 ns past zero, because the path has
+  about 25 cells and gets only the 70% of the period left by the output delay.
+  The path ends in the forward-metric write enable that the access counters
+  count, so the fix is in the RTL: a register on the access-count outputs of
+  ``stn_siso``. That run was stopped in global routing to free the machine for
+  the units closer to the end. Inside the block the same path ends at the
+  access counter of ``stn_sched_stats``, and ``make timing`` gives the whole
+  block 4.25 ns of setup slack before layout.
+* ``stn_qpp``. Its second run, with cell padding, cleared the detailed router
+  in eight iterations (20,033, 10,922, 9,888, 657, 14, 11, 11, 0) in 2 h with
+  two threads, and its flow was stopped in the second antenna repair. The third
+  run resumed from its global route. It was in its second detailed-router
+  iteration at the end of the work.
+* ``stn_sched``. The run of the final RTL repeats the router counts of the
+  earlier one exactly (16,360, 7,591 and 7,054 after three iterations). The
+  earlier run went on to 894, 49 and 1, and kept one violation for two more
+  iterations before it was stopped. This run cleared the last one in its eighth
+  iteration (see above).
+* ``stn_csr``. The first run left 14,364 violations after the first
+  detailed-router iteration and was stopped for the padded second run, which
+  stopped in the antenna repair after global routing on the same GRT-0183 fault
+  as ``stn_siso``. The third run repairs antennas after detailed routing only.
+  It was in its first detailed-router iteration at the end of the work.
+* ``stn_ratedm``. The first run was stopped in global routing for the padded
+  second run. The second was in its first detailed-router iteration at the end
+  of the work.
+* ``stn_dma`` and ``stn_stop``. The first runs reached clock-tree synthesis
+  with 1.54 and 1.63 ns of estimated setup slack and were stopped in global
+  routing for padded runs, which were stopped in placement to free the machine
+  for the units closer to the end.
+
+Before layout, all 393 slew violations of ``make timing`` are SRAM macro inputs
+of ``stn_llrmem`` and of the boundary-metric macros of ``stn_siso``.
+``stn_enc`` has none after routing. For the units with macro inputs over the
+limit the figure after routing is not known, because none of them reached the
+corner report.
+
+The units were laid out on an 8-core machine with 24 GB, up to nine at a time
+with two or four threads each, beside the other checks, so the wall times are
+long. A layout process also shares the processor fairly with every other
+login session, whatever its nice value, so the layouts ran under a lower
+session nice value than the simulations.
 
 Netlist tests
 -------------
