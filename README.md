@@ -25,10 +25,10 @@ manager. Encode jobs share the ring and run beside the decoder.
 ## Release
 
 This is release 0.9, and the `VERSION` register reads 0x00000009. Release 1.0
-waits for the unit layouts. `make pnr` has not finished on any unit of the
-final RTL, so no unit has passed it or has a miss after two attempts (see the
-known issues). Every feature is built, and no data corruption or hang is
-known.
+waits for the unit layouts. Of the nine units, only `stn_enc` has passed
+`make pnr` on the final RTL, and `stn_siso` needs an RTL register on its
+access-count outputs before its layout can pass (see the known issues).
+Every feature is built, and no data corruption or hang is known.
 
 ## Features
 
@@ -137,6 +137,7 @@ takes about 9 minutes, depending on the load of the machine).
 | forward ACS loop slack at the slow corner, before layout | 8.96 ns | at least 0 | `make timing` |
 | worst setup slack of the block at the slow corner, before layout | 4.25 ns | at least 0 | `make timing` |
 | synthesized block: cells, flip-flops, SRAM macros, area | 370,813, 69,974, 96, 10.5 mm² | | `make synth` |
+| `stn_enc` layout: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations | 2.714 and 5.708 ns, 0.091 and 0.054 ns, 0, 0 | slack at least 0, none, none | `make pnr UNIT=stn_enc` |
 | netlist from X through reset, every control output known | pass | pass | `make gls` |
 | netlist replay of test `gls` from X (K = 40, a HARQ pair at K = 512, an encode job, a K = 512 job with the CRC stop and early state decision) against the model | pass, 3,742 bytes and 80 completion words | pass | `make gls` |
 
@@ -220,22 +221,29 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   class.
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
-- The unit layouts of the final RTL have not finished (`make pnr
-  UNIT=<unit>`), so no unit has a result. `stn_sched` was stopped in
-  detailed routing with one violation left after seven iterations, and
-  `stn_qpp` with 23,124 violations after the first, to free the machine for
-  the CI run. `stn_siso` was in detailed routing in its second run. `stn_enc`,
-  `stn_csr`, `stn_llrmem`, `stn_ratedm`, `stn_dma` and `stn_stop` have not
-  been laid out.
-- The first `stn_siso` layout stopped in global routing on an OpenROAD fault
-  (GRT-0183, heap underflow in the 3D maze router). `stn_siso` therefore
-  skips the repair after global routing (`SKIP_INCREMENTAL_REPAIR`).
-- After clock-tree synthesis, `stn_siso` had only 0.62 ns of setup slack, on
-  the path from `u_esd.stage_r` to the output `o_acc_decided_rd`. The figure
-  after routing is not known.
+- Only `stn_enc` has passed `make pnr UNIT=<unit>` on the final RTL
+  (`doc/implementation.rst`, section "Layout results"). `stn_sched` and
+  `stn_llrmem` routed with no detailed-router violation but were still in
+  their antenna repair, before the corner report, at the end of the work.
+  The other units have no sign-off figures: their runs, on a machine shared
+  with the other checks at up to nine layouts at a time, were stopped or had
+  not reached the corner report. `stn_dma` and `stn_stop` reached clock-tree
+  synthesis only.
+- `stn_siso` has had three runs without a result. The first stopped in the
+  repair after global routing on an OpenROAD fault (GRT-0183, heap underflow
+  in the 3D maze router), so the unit skips that repair
+  (`SKIP_INCREMENTAL_REPAIR`). The second left 7,710 Metal2 violations after
+  three detailed-router iterations. The third, with cell padding, ended
+  clock-tree synthesis with -0.01 ns of setup slack on the path from
+  `u_esd.stage_r` to the output `o_acc_metric_wr`, which the repair could not
+  close. That path needs a register on the access-count outputs of
+  `stn_siso` in the RTL, which is not made.
+- `stn_csr` stopped once in the antenna repair after global routing on the
+  same GRT-0183 fault, so it repairs antennas after detailed routing only.
 - Before layout, 393 pins violate the maximum slew (`make timing`), all of
   them SRAM macro inputs in `stn_llrmem` and in the engines' boundary-metric
-  macros. Whether any remain after routing is not known.
+  macros. `stn_enc` has none after routing. For the units that drive those
+  macros the figure after routing is not known.
 - The netlist test runs early state decision at T = 60 from the first
   iteration, not at the firmware setting T = 80, S = 4, which decided no
   stage in 50 K = 512 channels that the CRC stop ends early. Its CRC job reads
