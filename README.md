@@ -101,8 +101,8 @@ because the mutant runner follows moved lines through the history.
 `PDK_ROOT` must name the folder that holds `ihp-sg13g2`, because `make test`
 reads the SG13G2 SRAM models for the RAM wrapper test. Verilator's C++
 objects are cached by ccache in `build/ccache`, and `make OBJCACHE=` builds
-without it. On this machine's eight cores, with one to three layouts
-running beside it, `.ci/run` passed in 37 minutes on a clean clone with an
+without it. On this machine's eight cores, with up to eight layouts
+running beside it, `.ci/run` passed in 31 minutes on a clean clone with an
 empty HOME (lint, test with 54 top-level runs, elab, coverage, 21 formal
 tasks and 37 mutant rows).
 
@@ -259,7 +259,7 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 - The netlist test replays the inputs that the class-based testbench gave the
   RTL instead of running that testbench on the netlist, because a Verilator
   build of the netlist did not finish its front end in 43 minutes.
-- `.ci/run` took 37 minutes against the aim of half an hour, measured with
+- `.ci/run` took 31 minutes against the aim of half an hour, measured with
   layouts running on the same machine. The mutant rows, each of which
   rebuilds its unit testbench, and the coverage rebuild of the unit
   testbenches take most of it.
