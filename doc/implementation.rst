@@ -310,13 +310,13 @@ corner report.
      -
      - not signed off (see below)
    * - ``stn_llrmem``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not signed off, routed with no violation, in antenna repair
+     - 1.119, 4.148
+     - 0.236, 0.116
+     - 0, 0
+     - 44, 19
+     - 10,340, 56
+     - 36%
+     - pass, second run (40 um halo); slew and capacitance violations left
    * - ``stn_dma``
      -
      -
@@ -350,13 +350,13 @@ corner report.
      -
      - not signed off, second run in detailed routing
    * - ``stn_sched``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not signed off, routed with no violation, in antenna repair
+     - 3.904, 5.327
+     - 0.459, 0.190
+     - 0, 0
+     - 0, 0
+     - 27,330, 0
+     - 39%
+     - pass, run of the final RTL (the earlier run was stopped)
    * - ``stn_qpp``
      -
      -
@@ -377,11 +377,12 @@ corner report.
 ``stn_enc`` passed on its first run, with no slew or capacitance violation
 left. It took 3 h 23 min with two threads on the loaded machine.
 
-``stn_llrmem`` (second run, 40 um macro halo) and ``stn_sched`` routed with no
-detailed-router violation left, ``stn_sched`` after eight iterations (16,360,
-7,591, 7,054, 894, 49, 1, 1, 0), but both were still in the antenna repair,
-which routes the changed nets again, at the end of the work, so neither reached
-its corner report.
+``stn_sched`` passed as well, after eight detailed-router iterations (16,360,
+7,591, 7,054, 894, 49, 1, 1, 0), in 4 h 38 min with two threads. ``stn_llrmem``
+passed on its second run, with the 40 um macro halo, in 2 h 44 min with two
+threads. Its first global route had overflowed. It leaves 44 maximum-slew and
+19 maximum-capacitance violations after routing, which ``pnr_report.py`` counts
+but does not fail on.
 
 No other unit has sign-off figures. What the runs of the units without
 figures reached:
@@ -407,11 +408,6 @@ figures reached:
   two threads, and its flow was stopped in the second antenna repair. The third
   run resumed from its global route. It was in its second detailed-router
   iteration at the end of the work.
-* ``stn_sched``. The run of the final RTL repeats the router counts of the
-  earlier one exactly (16,360, 7,591 and 7,054 after three iterations). The
-  earlier run went on to 894, 49 and 1, and kept one violation for two more
-  iterations before it was stopped. This run cleared the last one in its eighth
-  iteration (see above).
 * ``stn_csr``. The first run left 14,364 violations after the first
   detailed-router iteration and was stopped for the padded second run, which
   stopped in the antenna repair after global routing on the same GRT-0183 fault
@@ -427,9 +423,10 @@ figures reached:
 
 Before layout, all 393 slew violations of ``make timing`` are SRAM macro inputs
 of ``stn_llrmem`` and of the boundary-metric macros of ``stn_siso``.
-``stn_enc`` has none after routing. For the units with macro inputs over the
-limit the figure after routing is not known, because none of them reached the
-corner report.
+``stn_enc`` and ``stn_sched`` have none after routing. ``stn_llrmem``, whose
+macros take the 288 bit-mask inputs, still has 44 slew and 19 capacitance
+violations after routing. For ``stn_siso`` the figure after routing is not
+known.
 
 The units were laid out on an 8-core machine with 24 GB, up to nine at a time
 with two or four threads each, beside the other checks, so the wall times are

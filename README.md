@@ -25,8 +25,8 @@ manager. Encode jobs share the ring and run beside the decoder.
 ## Release
 
 This is release 0.9, and the `VERSION` register reads 0x00000009. Release 1.0
-waits for the unit layouts. Of the nine units, only `stn_enc` has passed
-`make pnr` on the final RTL, and `stn_siso` needs an RTL register on its
+waits for the unit layouts. Of the nine units, `stn_enc`, `stn_sched` and
+`stn_llrmem` have passed `make pnr` on the final RTL, and `stn_siso` needs an RTL register on its
 access-count outputs before its layout can pass (see the known issues).
 Every feature is built, and no data corruption or hang is known.
 
@@ -138,6 +138,8 @@ takes about 9 minutes, depending on the load of the machine).
 | worst setup slack of the block at the slow corner, before layout | 4.25 ns | at least 0 | `make timing` |
 | synthesized block: cells, flip-flops, SRAM macros, area | 370,813, 69,974, 96, 10.5 mm² | | `make synth` |
 | `stn_enc` layout: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations | 2.714 and 5.708 ns, 0.091 and 0.054 ns, 0, 0 | slack at least 0, none, none | `make pnr UNIT=stn_enc` |
+| `stn_sched` layout, the same figures | 3.904 and 5.327 ns, 0.459 and 0.190 ns, 0, 0 | slack at least 0, none, none | `make pnr UNIT=stn_sched` |
+| `stn_llrmem` layout, the same figures | 1.119 and 4.148 ns, 0.236 and 0.116 ns, 0, 0 (44 slew and 19 capacitance violations left) | slack at least 0, none, none | `make pnr UNIT=stn_llrmem` |
 | netlist from X through reset, every control output known | pass | pass | `make gls` |
 | netlist replay of test `gls` from X (K = 40, a HARQ pair at K = 512, an encode job, a K = 512 job with the CRC stop and early state decision) against the model | pass, 3,742 bytes and 80 completion words | pass | `make gls` |
 
@@ -221,11 +223,9 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   class.
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
-- Only `stn_enc` has passed `make pnr UNIT=<unit>` on the final RTL
-  (`doc/implementation.rst`, section "Layout results"). `stn_sched` and
-  `stn_llrmem` routed with no detailed-router violation but were still in
-  their antenna repair, before the corner report, at the end of the work.
-  The other units have no sign-off figures: their runs, on a machine shared
+- Only `stn_enc`, `stn_sched` and `stn_llrmem` have passed `make pnr
+  UNIT=<unit>` on the final RTL (`doc/implementation.rst`, section "Layout
+  results"). The other units have no sign-off figures: their runs, on a machine shared
   with the other checks at up to nine layouts at a time, were stopped or had
   not reached the corner report. `stn_dma` and `stn_stop` reached clock-tree
   synthesis only.
@@ -242,8 +242,10 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   same GRT-0183 fault, so it repairs antennas after detailed routing only.
 - Before layout, 393 pins violate the maximum slew (`make timing`), all of
   them SRAM macro inputs in `stn_llrmem` and in the engines' boundary-metric
-  macros. `stn_enc` has none after routing. For the units that drive those
-  macros the figure after routing is not known.
+  macros. `stn_enc` and `stn_sched` have none after routing, and
+  `stn_llrmem` still has 44 slew and 19 capacitance violations at its macro
+  inputs (`make pnr UNIT=stn_llrmem`). For `stn_siso` the figure after
+  routing is not known.
 - The netlist test runs early state decision at T = 60 from the first
   iteration, not at the firmware setting T = 80, S = 4, which decided no
   stage in 50 K = 512 channels that the CRC stop ends early. Its CRC job reads
