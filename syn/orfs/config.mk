@@ -55,8 +55,8 @@ endif
 # detailed router started with thousands of Metal2 shorts and spacing faults at
 # the pins of abutting cells, about one a net in stn_qpp, and 20,520 in
 # stn_siso and 14,364 in stn_csr after the first iteration. Padding every cell
-# by one site on each side in detailed placement leaves room for that pin
-# access.
+# by two sites on each side in global placement and one in detailed placement
+# leaves room for that pin access.
 ifneq ($(filter $(STN_TOP),stn_siso stn_qpp stn_csr stn_stop stn_dma stn_ratedm),)
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
