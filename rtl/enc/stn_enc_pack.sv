@@ -86,15 +86,18 @@ module stn_enc_pack
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chunk_valid_r <= 1'b0;
+      chunk_count_r <= '0;
     end else begin
       chunk_valid_r <= read_valid_r && !i_drain;
+      if (read_valid_r) begin
+        chunk_count_r <= packed_count;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (read_valid_r) begin
-      chunk_bits_r  <= packed_bits;
-      chunk_count_r <= packed_count;
+      chunk_bits_r <= packed_bits;
     end
   end
 

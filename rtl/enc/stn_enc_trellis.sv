@@ -153,7 +153,7 @@ module stn_enc_trellis
   assign next1 = rsc_step(state1_r, bit1);
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (!i_rst_n || i_start) begin
       nat_word_r   <= '0;
       next_valid_r <= 1'b0;
       cur_left_r   <= '0;
@@ -203,7 +203,7 @@ module stn_enc_trellis
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (!i_rst_n || i_start) begin
       issued2_r <= '0;
       count2_r  <= '0;
       state2_r  <= '0;

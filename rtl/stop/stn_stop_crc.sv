@@ -58,8 +58,10 @@ module stn_stop_crc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      holding_r <= 1'b0;
-      done_r    <= 1'b0;
+      holding_r   <= 1'b0;
+      done_r      <= 1'b0;
+      remaining_r <= '0;
+      last_r      <= 1'b0;
     end else begin
       done_r <= finishing && last_r;
       if (i_start) begin
@@ -68,6 +70,13 @@ module stn_stop_crc
         holding_r <= 1'b1;
       end else if (finishing) begin
         holding_r <= 1'b0;
+      end
+
+      if (take) begin
+        remaining_r <= i_chunk_count;
+        last_r      <= i_chunk_last;
+      end else if (holding_r) begin
+        remaining_r <= remaining_r - step_count;
       end
     end
   end
@@ -81,12 +90,9 @@ module stn_stop_crc
     end
 
     if (take) begin
-      data_r      <= i_chunk_data;
-      remaining_r <= i_chunk_count;
-      last_r      <= i_chunk_last;
+      data_r <= i_chunk_data;
     end else if (holding_r) begin
-      data_r      <= data_r >> STEP_BITS;
-      remaining_r <= remaining_r - step_count;
+      data_r <= data_r >> STEP_BITS;
     end
   end
 

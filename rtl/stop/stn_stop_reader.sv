@@ -154,11 +154,13 @@ module stn_stop_reader
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= READER_IDLE;
-      inflight_r <= 1'b0;
+      state_r     <= READER_IDLE;
+      inflight_r  <= 1'b0;
+      rows_left_r <= '0;
     end else begin
-      state_r    <= state_nxt;
-      inflight_r <= issue;
+      state_r     <= state_nxt;
+      inflight_r  <= issue;
+      rows_left_r <= rows_left_nxt;
     end
   end
 
@@ -167,10 +169,9 @@ module stn_stop_reader
       seg_len_r <= SEG_W'(i_k >> 2);
       first_r   <= i_f;
     end
-    bank_r      <= bank_nxt;
-    word_r      <= word_nxt;
-    rows_left_r <= rows_left_nxt;
-    low_r       <= low_nxt;
+    bank_r <= bank_nxt;
+    word_r <= word_nxt;
+    low_r  <= low_nxt;
     if (issue) begin
       inflight_low_r  <= low_r;
       inflight_high_r <= word_high;
