@@ -55,7 +55,11 @@ earlier job that is still decoding.
 the cycle its report is offered. A job refused at dispatch reports 0. The
 access counters come from ``stn_sched_stats``, which attributes every RAM
 enable to the job of the stage that made it (interface note, section "Access
-counters").
+counters"). It registers every enable together with the stage events of the
+same cycle, so an access and the event that ends its half-iteration or job
+are counted in order. The SISO engines register their strobes themselves, so
+``stn_sched_stats`` takes those from its input without a second register and
+they line up with the same stage events.
 
 Dispatch and the halt rule
 --------------------------

@@ -76,6 +76,19 @@ module stn_sched_stats
     end
   end
 
+  // The engines register their strobes, so those arrive a cycle late and skip acc_r
+  acc_events_t acc;
+
+  always_comb begin
+    acc             = acc_r;
+    acc.metric_rd   = i_acc.metric_rd;
+    acc.metric_wr   = i_acc.metric_wr;
+    acc.decided_rd  = i_acc.decided_rd;
+    acc.decided_wr  = i_acc.decided_wr;
+    acc.boundary_rd = i_acc.boundary_rd;
+    acc.boundary_wr = i_acc.boundary_wr;
+  end
+
   always_ff @(posedge i_clk) begin
     load_set_r      <= i_load_set;
     decode_set_r    <= i_decode_set;
@@ -90,15 +103,15 @@ module stn_sched_stats
 
   always_comb begin
     inc                 = '0;
-    inc[ACC_LLR_RD]     = ones(acc_r.llr_rd);
-    inc[ACC_EXTR_RD]    = ones(acc_r.extr_rd);
-    inc[ACC_EXTR_WR]    = ones(acc_r.extr_wr);
-    inc[ACC_METRIC_RD]  = ones((2 * LANES)'(acc_r.metric_rd));
-    inc[ACC_METRIC_WR]  = ones((2 * LANES)'(acc_r.metric_wr));
-    inc[ACC_DECIDED_RD] = ones((2 * LANES)'(acc_r.decided_rd));
-    inc[ACC_DECIDED_WR] = ones((2 * LANES)'(acc_r.decided_wr));
-    inc[ACC_BOUNDARY]   = ones({acc_r.boundary_wr, acc_r.boundary_rd});
-    inc[ACC_HARD]       = ones((2 * LANES)'(acc_r.hard_wr));
+    inc[ACC_LLR_RD]     = ones(acc.llr_rd);
+    inc[ACC_EXTR_RD]    = ones(acc.extr_rd);
+    inc[ACC_EXTR_WR]    = ones(acc.extr_wr);
+    inc[ACC_METRIC_RD]  = ones((2 * LANES)'(acc.metric_rd));
+    inc[ACC_METRIC_WR]  = ones((2 * LANES)'(acc.metric_wr));
+    inc[ACC_DECIDED_RD] = ones((2 * LANES)'(acc.decided_rd));
+    inc[ACC_DECIDED_WR] = ones((2 * LANES)'(acc.decided_wr));
+    inc[ACC_BOUNDARY]   = ones({acc.boundary_wr, acc.boundary_rd});
+    inc[ACC_HARD]       = ones((2 * LANES)'(acc.hard_wr));
   end
 
   always_comb begin
@@ -108,7 +121,7 @@ module stn_sched_stats
     end
   end
 
-  assign load_inc = ones(acc_r.llr_wr);
+  assign load_inc = ones(acc.llr_wr);
 
   // LOAD
   // Each LLR set counts the writes of the job loading into it
@@ -169,7 +182,7 @@ module stn_sched_stats
         slot_all_r[fill_slot] <= slot_all_r[fill_slot] + HALF_COUNT_W'(inc_all);
       end
 
-      if (acc_r.sweep_rd && !commit) begin
+      if (acc.sweep_rd && !commit) begin
         sweep_r <= sweep_r + 1'b1;
       end
     end
@@ -183,7 +196,7 @@ module stn_sched_stats
     if (output_take_r) begin
       output_r              <= total_r;
       output_r[ACC_DROPPED] <= ACC_W'(slot_all_r[0]) + ACC_W'(slot_all_r[1]);
-    end else if (acc_r.out_rd) begin
+    end else if (acc.out_rd) begin
       output_r[ACC_HARD] <= sat_add(output_r[ACC_HARD], ACC_W'(1));
     end
   end
@@ -211,26 +224,26 @@ module stn_sched_stats
       !(commit && commit_slot == fill_slot && inc_all != '0));
 
   a_sweep_not_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit && acc_r.sweep_rd));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit && acc.sweep_rd));
 
   a_slot_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_room == '1);
 
   a_take_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(decode_take_r && (inc_all != '0 || acc_r.sweep_rd || commit)));
+      !(decode_take_r && (inc_all != '0 || acc.sweep_rd || commit)));
 
   a_no_sweep_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !output_take_r || sweep_r == '0);
 
   a_output_take_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(output_take_r && (commit || acc_r.out_rd)));
+      !(output_take_r && (commit || acc.out_rd)));
 
   // The output reads of a job are over long before its report
   a_report_after_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_report_take && i_report_counted && (acc_r.out_rd || i_acc.out_rd || output_take_r)));
+      !(i_report_take && i_report_counted && (acc.out_rd || i_acc.out_rd || output_take_r)));
 `endif
 
 endmodule

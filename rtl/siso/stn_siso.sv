@@ -199,6 +199,8 @@ module stn_siso
   logic [STATE_W-1:0] esd_state;
   metric_vec_t esd_alpha;
   logic esd_bwd_decided;
+  logic esd_decided_rd;
+  logic esd_decided_wr;
   logic [STATE_W-1:0] esd_bwd_state;
   logic esd_bit_valid;
   logic esd_bit;
@@ -227,8 +229,8 @@ module stn_siso
       .i_bit_addr      (bwd_addr_r),
       .o_bit_valid     (esd_bit_valid),
       .o_bit           (esd_bit),
-      .o_acc_decided_rd(o_acc_decided_rd),
-      .o_acc_decided_wr(o_acc_decided_wr)
+      .o_acc_decided_rd(esd_decided_rd),
+      .o_acc_decided_wr(esd_decided_wr)
   );
 
   // STAGE ARRAYS
@@ -479,10 +481,39 @@ module stn_siso
   assign o_done = done_r;
 
   // ACCESS STROBES
-  assign o_acc_metric_rd = alpha_rd;
-  assign o_acc_metric_wr = alpha_wr;
-  assign o_acc_boundary_rd = boundary_rd;
-  assign o_acc_boundary_wr = boundary_wr;
+  // Registered, so the enables that the early state decision computes late in the cycle end
+  // here. The counters take each strobe a cycle after its access.
+  logic acc_metric_rd_r;
+  logic acc_metric_wr_r;
+  logic acc_decided_rd_r;
+  logic acc_decided_wr_r;
+  logic acc_boundary_rd_r;
+  logic acc_boundary_wr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_metric_rd_r   <= 1'b0;
+      acc_metric_wr_r   <= 1'b0;
+      acc_decided_rd_r  <= 1'b0;
+      acc_decided_wr_r  <= 1'b0;
+      acc_boundary_rd_r <= 1'b0;
+      acc_boundary_wr_r <= 1'b0;
+    end else begin
+      acc_metric_rd_r   <= alpha_rd;
+      acc_metric_wr_r   <= alpha_wr;
+      acc_decided_rd_r  <= esd_decided_rd;
+      acc_decided_wr_r  <= esd_decided_wr;
+      acc_boundary_rd_r <= boundary_rd;
+      acc_boundary_wr_r <= boundary_wr;
+    end
+  end
+
+  assign o_acc_metric_rd   = acc_metric_rd_r;
+  assign o_acc_metric_wr   = acc_metric_wr_r;
+  assign o_acc_decided_rd  = acc_decided_rd_r;
+  assign o_acc_decided_wr  = acc_decided_wr_r;
+  assign o_acc_boundary_rd = acc_boundary_rd_r;
+  assign o_acc_boundary_wr = acc_boundary_wr_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

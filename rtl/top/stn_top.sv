@@ -534,17 +534,26 @@ module stn_top
 
   assign llr_rd_extrinsic = !siso_first_job;
 
-  // An engine's RAMs see a clock edge only while its gate is open
+  // An engine's RAMs see a clock edge only while its gate is open. The engine registers its
+  // strobes on that edge, so a strobe is new in the cycle after an open gate and is held, not
+  // repeated, while the gate is closed.
   for (genvar t = 0; t < LANES; t++) begin : g_siso_acc
-    logic engine_clocked;
+    logic engine_clocked_r;
 
-    assign engine_clocked = siso_clk_en[t] || i_test_mode;
-    assign acc.metric_rd[t] = engine_clocked && siso_acc_metric_rd[t];
-    assign acc.metric_wr[t] = engine_clocked && siso_acc_metric_wr[t];
-    assign acc.decided_rd[t] = engine_clocked && siso_acc_decided_rd[t];
-    assign acc.decided_wr[t] = engine_clocked && siso_acc_decided_wr[t];
-    assign acc.boundary_rd[t] = engine_clocked && siso_acc_boundary_rd[t];
-    assign acc.boundary_wr[t] = engine_clocked && siso_acc_boundary_wr[t];
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        engine_clocked_r <= 1'b0;
+      end else begin
+        engine_clocked_r <= siso_clk_en[t] || i_test_mode;
+      end
+    end
+
+    assign acc.metric_rd[t]   = engine_clocked_r && siso_acc_metric_rd[t];
+    assign acc.metric_wr[t]   = engine_clocked_r && siso_acc_metric_wr[t];
+    assign acc.decided_rd[t]  = engine_clocked_r && siso_acc_decided_rd[t];
+    assign acc.decided_wr[t]  = engine_clocked_r && siso_acc_decided_wr[t];
+    assign acc.boundary_rd[t] = engine_clocked_r && siso_acc_boundary_rd[t];
+    assign acc.boundary_wr[t] = engine_clocked_r && siso_acc_boundary_wr[t];
   end
 
   // STOPPING UNIT
