@@ -162,7 +162,10 @@ module stn_sched_load
     if (state_r == LOAD_WAIT) begin
       estimate_r <= base_r + margin;
     end
-    if (go) begin
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || go) begin
       run_cycles_r <= '0;
     end else if (state_r == LOAD_RUN && run_cycles_r != '1) begin
       run_cycles_r <= run_cycles_r + 1'b1;
