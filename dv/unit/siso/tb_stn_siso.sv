@@ -84,18 +84,24 @@ module tb_stn_siso;
   siso_out_t out_q[LANES][$];
   int done_count[LANES];
   int acc_count[LANES][6];
+  bit acc_clear = 1'b0;  // set between edges, taken by the next one
   longint unsigned cycle = 0;
   longint unsigned first_in_cycle;
   longint unsigned done_cycle;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    acc_clear <= 1'b0;
     for (int t = 0; t < LANES; t++) begin
       if (out_valid[t]) begin
         out_q[t].push_back(lane_out[t]);
       end
+      // A strobe shows the access of the cycle before, so the one seen at the first edge after
+      // a clear still belongs to the previous half-iteration
       for (int a = 0; a < 6; a++) begin
-        if (acc_strobe[t][a]) begin
+        if (acc_clear) begin
+          acc_count[t][a] <= 0;
+        end else if (acc_strobe[t][a]) begin
           acc_count[t][a] <= acc_count[t][a] + 1;
         end
       end
@@ -304,8 +310,8 @@ module tb_stn_siso;
     for (int t = 0; t < LANES; t++) begin
       out_q[t].delete();
       done_count[t] = 0;
-      acc_count[t] = '{default: 0};
     end
+    acc_clear = 1'b1;
   endtask
 
   // Set by a reset or abort so that the next start falls in the first cycle after it
