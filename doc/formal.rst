@@ -8,15 +8,18 @@ reads through ``read_slang``, and as a concurrent assertion at the end of an
 RTL module, which is on in every Verilator test that compiles that module.
 
 ``make formal`` runs ``formal-qpp``, ``formal-dma``, ``formal-esd``,
-``formal-order`` and ``formal-own``. It fails when ``sby`` is missing, when one
-of these targets is missing or fails, or when any task that it ran does not
-end in PASS, so a counterexample, an UNKNOWN, an error, a time-out or an
-unfinished bounded run all fail it. The check reads the ``status`` file of
-every SymbiYosys work folder written during the run, and at least as many
-tasks as targets must have passed. ``FORMAL_TARGETS`` selects a subset, and
-``FORMAL_TIMEOUT`` (900 s) limits each of the two targets below. With
-``FORMAL_TARGETS="formal-qpp formal-order formal-own"`` it passed 9 tasks in
-4 min 35 s on the shared machine at a load average near 40.
+``formal-order``, ``formal-own`` and ``formal-bugs``. It fails when ``sby`` is
+missing, when one of these targets is missing or fails, or when any task that
+it ran does not end in PASS, so a counterexample, an UNKNOWN, an error, a
+time-out or an unfinished bounded run all fail it. The check reads the
+``status`` file of every SymbiYosys work folder written during the run, except
+the folders of the deliberate test bugs, which must fail and are checked by
+``formal-bugs`` itself, and at least as many tasks as targets must have
+passed. ``FORMAL_TARGETS`` selects a subset, and ``FORMAL_TIMEOUT`` (900 s)
+limits each of the two targets below and each bug run. With
+``make -j3 formal FORMAL_TARGETS="formal-order formal-own formal-bugs"`` it
+passed 8 tasks and caught both bugs in 3 min 4 s on the shared machine at a
+load average near 17.
 
 Scheduler environment
 ---------------------
@@ -42,6 +45,41 @@ connects the descriptor and completion ports, the column table and the QPP,
 memory, engine and stopping-unit ports of ``stn_sched`` to its own models.
 The same folder holds the free models of ``stn_qpp_check``, the access
 counters and the single-port RAM wrapper, which both scripts read.
+
+Base case from reset
+--------------------
+
+The depth of each prove task below (4 to 24 cycles) is both its base case
+and its induction step, and every one of these base cases ends before the
+first job after reset completes. A fault that the first job meets would then
+show only as a failed induction step, which SymbiYosys reports as UNKNOWN
+with no trace. Each of the two
+harnesses therefore has a ``base`` task beside its prove tasks. It is a
+bounded check from reset with every assertion of the harness on, run by
+``abc bmc3``, and it is deeper than the first completion that the ``cover``
+task reaches. A fault within that depth ends the ``base`` task in FAIL with a
+trace from reset, and the prove tasks still decide every property at every
+depth.
+
+=========== ====================================================== ====== ==========
+harness     first event after reset                                 step   ``base``
+=========== ====================================================== ====== ==========
+order       completion posted (a job refused at dispatch)           24     depth 42
+order       completion posted for a decode job with ``STATUS_OK``   39     depth 42
+ownership   buffer released by an aborted half-iteration            17
+ownership   buffer released by the sweep, verdict without stop      20
+ownership   buffer released at the end of its read-out              28     depth 32
+=========== ====================================================== ====== ==========
+
+Step 0 is the reset cycle, and a depth of N checks steps 0 to N - 1. The
+steps are the first ones at which the ``cover`` task of the harness reaches
+the event (``make formal-order``, ``make formal-own``). In the order harness
+the depth reaches the first decode job posted and not only the first refused
+one, so the load, decode, output and report stages each hand on a job within
+the base case. In the ownership harness we chose the release at the end of a
+read-out. It is the last of the three releases, so the base case holds a
+buffer that passes through a half-iteration, its sweep, a stopping verdict
+and its read-out before it is free again.
 
 Job order
 ---------
@@ -130,25 +168,29 @@ still halt dispatch is the newest, and the free units run only for the stage
 that started them, within their bounds.
 
 ========= ============================================== ========== ===================
-task      assertions                                     induction  result
+task      assertions                                     depth      result
 ========= ============================================== ========== ===================
-``order`` order, report, posting and halt rules          depth 6    PASS
-``head``  stay of the oldest job in each stage, and the  depth 24   PASS
+``base``  all assertions of the three prove tasks, with  BMC 42     PASS
+          the 58-cycle bound asserted
+``order`` order, report, posting and halt rules          k-ind. 6   PASS
+``head``  stay of the oldest job in each stage, and the  k-ind. 24  PASS
           58-cycle bound
-``age``   232-cycle bound of every job, with the         depth 4    PASS
+``age``   232-cycle bound of every job, with the         k-ind. 4   PASS
           58-cycle bound of ``head`` assumed
-``cover`` reachability, bounded at 40 cycles             --         all 7 reached
+``cover`` reachability                                   cover 42   all 9 reached
 ========= ============================================== ========== ===================
 
 The ``head`` depth exceeds the longest stay (20 cycles), so a state in which
 the oldest job has stayed longer than its stage allows can only be entered
 from a state that the induction has already excluded. The ``cover`` task
 reaches the report of a job refused at dispatch (step 23), a halting report
-(23), an LLR read error (30), ``RESUME`` followed by a dispatch (34), a
-collision status (35), an encode job reported while an older decode job runs
-(35) and a decoded-bit write error (37). A full ring needs four descriptor
-fetches of 15 cycles and was reached at step 65 in a trial run, which took
-six minutes, so it is left out of the task. The induction covers it.
+(23), the first completion posted (24), an LLR read error (30), ``RESUME``
+followed by a dispatch (34), a collision status (35), an encode job reported
+while an older decode job runs (35), a decoded-bit write error (37) and the
+first completion posted for a decode job with ``STATUS_OK`` (39). A full ring
+needs four descriptor fetches of 15 cycles and was reached at step 65 in a
+trial run, which took six minutes, so it is left out of the task. The
+induction covers it.
 
 Exclusive ownership
 -------------------
@@ -210,17 +252,48 @@ Tasks
 ~~~~~
 
 ========= ============================================== ========== ===================
-task      assertions                                     induction  result
+task      assertions                                     depth      result
 ========= ============================================== ========== ===================
-``own``   both set rules and all buffer rules            depth 8    PASS
-``cover`` reachability, bounded at 60 cycles             --         all 7 reached
+``base``  both set rules and all buffer rules            BMC 32     PASS
+``own``   both set rules and all buffer rules            k-ind. 8   PASS
+``cover`` reachability                                   cover 60   all 10 reached
 ========= ============================================== ========== ===================
 
 The ``cover`` task reaches a load running under a half-iteration, each buffer
 owned by a half-iteration while the other is read out or queued for its
 sweep, a full sweep queue, a stopping verdict that drops a half-iteration
-finished in the same cycle, an abort, and the read-out of a job that ended
-with an error.
+finished in the same cycle, an abort, the read-out of a job that ended with
+an error, and the first release of a buffer by each of its owners (steps 17,
+20 and 28, see "Base case from reset").
+
+Deliberate test bugs
+--------------------
+
+``dv/formal/bugs.tsv`` holds one deliberate test bug for each harness, as a
+one-line change of an RTL file. ``make formal-bugs`` copies ``rtl/`` and
+``dv/formal/`` into ``build/formal/bugs/<id>/``, applies the change to the
+copy (the old text must occur exactly once in its file), and runs the
+``base`` task of the harness there. A run passes only when the task ends in
+FAIL, writes a trace, and lists the assertion named in the table among the
+assertions that fail in the trace. The design itself is never changed, and
+the target fails if the table has fewer than two rows.
+
+============== ========= ============================================== ============================== ====
+bug            harness   change                                         failing assertion              step
+============== ========= ============================================== ============================== ====
+``early-post`` order     ``stn_csr`` posts a completion in the cycle    posting in ring order          23
+                         its report is written, even when the report    (``reported_r[post_slot]``)
+                         is not for the oldest job
+``owned-pick`` ownership ``stn_sched_decode`` picks buffer 1 whenever   one owner per hard-decision    20
+                         buffer 0 is free, even while buffer 1 is       buffer (``$countones``)
+                         owned
+============== ========= ============================================== ============================== ====
+
+Both bugs fail within the first job after reset. The prove tasks alone do not
+give a trace for them: run on the same copies, the ``order`` and ``own``
+tasks pass their base cases of 6 and 8 cycles and end in UNKNOWN at the
+induction step. The two runs take about 30 s together, so ``formal-bugs`` is
+part of ``make formal``.
 
 Summary
 -------
@@ -248,12 +321,18 @@ formal-dma   reads16     read beats reach their own stream once and   k-ind. 2  
 formal-dma   writes      write responses reach their own stream,      k-ind. 2   PASS
                          errors end only their own stream
 formal-dma   cover       eight reads open, error endings              cover 20   PASS
+formal-order base        all order and progress assertions from reset BMC 42     PASS
 formal-order order       job order, reports, posting, halt            k-ind. 6   PASS
 formal-order head        progress of the oldest job, 58 cycles        k-ind. 24  PASS
 formal-order age         progress of every job, 232 cycles            k-ind. 4   PASS
-formal-order cover       error, halt and encode cases                 cover 40   PASS
+formal-order cover       error, halt and encode cases, first          cover 42   PASS
+                         completions
+formal-own   base        all ownership assertions from reset          BMC 32     PASS
 formal-own   own         LLR sets and hard-decision buffers           k-ind. 8   PASS
-formal-own   cover       loads under a decode, aborts, drops          cover 60   PASS
+formal-own   cover       loads under a decode, aborts, drops, first   cover 60   PASS
+                         releases
+formal-bugs  base        two deliberate test bugs on copies           BMC 42, 32 FAIL, as
+                                                                                 required
 ============ =========== ============================================ ========== ==========
 
 The read proof of ``stn_dma`` at the product buffer sizes (``reads`` of
@@ -263,27 +342,34 @@ formal``.
 Run times
 ~~~~~~~~~
 
-We measured the times below with ``make formal-order`` and
-``make formal-own`` on a shared 8-core machine with a load average near 24.
+We measured the times below with ``make formal-order``, ``make formal-own``
+and ``make formal-bugs``, one after the other, on a shared 8-core machine
+with a load average near 18.
 The wall-clock time of each target is what CI waits for, and the process time
 is the solver time that SymbiYosys reports, which is closer to what a free
 machine needs.
 
-============ ========= ========== =============
-target       task      wall clock process time
-============ ========= ========== =============
-formal-order order     20 s       18 s
-formal-order head      38 s       39 s
-formal-order age       26 s       22 s
-formal-order cover     1 min 4 s  1 min 13 s
-formal-order (target)  1 min 5 s
-formal-own   own       5 s        4 s
-formal-own   cover     20 s       20 s
-formal-own   (target)  20 s
-============ ========= ========== =============
+============ ========== ========== =============
+target       task       wall clock process time
+============ ========== ========== =============
+formal-order base       1 min 44 s 1 min 27 s
+formal-order order      23 s       22 s
+formal-order head       1 min 13 s 1 min 7 s
+formal-order age        35 s       35 s
+formal-order cover      2 min 31 s 3 min 0 s
+formal-order (target)   2 min 33 s
+formal-own   base       11 s       13 s
+formal-own   own        10 s       13 s
+formal-own   cover      59 s       57 s
+formal-own   (target)   1 min 1 s
+formal-bugs  early-post 19 s
+formal-bugs  owned-pick 9 s
+formal-bugs  (target)   30 s
+============ ========== ========== =============
 
-The tasks of a target run in parallel. The run times of the other targets are
-in their notes.
+The tasks of a target run in parallel, at most two at a time, and the two
+bug runs one after the other. The run times of the other targets are in
+their notes.
 
 Limits
 ------
@@ -294,6 +380,9 @@ Limits
   behaviour is covered by the unit and top-level tests only.
 * The progress bounds hold for the bounds of the free units. In the product
   they scale with the time of the real units, which the tests measure.
+* The ``base`` tasks are bounded. A fault that needs more than 42 cycles
+  after reset (order) or 32 (ownership) gives no trace, and the prove tasks
+  report it as a FAIL or an UNKNOWN.
 * Reset is asserted only in the first cycle of each harness. A reset in
   mid-operation clears every register these proofs use and is left to the
   reset tests.

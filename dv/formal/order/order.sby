@@ -1,10 +1,13 @@
 [tasks]
+base
 order
 head
 age
 cover
 
 [options]
+base: mode bmc
+base: depth 42
 order: mode prove
 order: depth 6
 head: mode prove
@@ -12,15 +15,17 @@ head: depth 24
 age: mode prove
 age: depth 4
 cover: mode cover
-cover: depth 40
+cover: depth 42
 
 [engines]
+base: abc bmc3
 order: smtbmc yices
 head: smtbmc yices
 age: smtbmc yices
 cover: smtbmc yices
 
 [script]
+base: read_slang -DSYNTHESIS -G SLOTS=4 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
 order: read_slang -DSYNTHESIS -G SLOTS=4 -G CHECK_HEAD=0 -G CHECK_AGE=0 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
 head: read_slang -DSYNTHESIS -G SLOTS=4 -G CHECK_AGE=0 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
 age: read_slang -DSYNTHESIS -G SLOTS=4 -G CHECK_HEAD=0 -G ASSUME_HEAD=1 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal

@@ -333,6 +333,7 @@ module stn_order_formal
   logic [SLOTS-1:0] tag_r;
   logic [SLOTS-1:0] irq_r;
   logic [SLOTS-1:0] encode_r;
+  logic [SLOTS-1:0] ok_r;  // reported with STATUS_OK
   logic [SLOTS-1:0][AGE_W-1:0] age_r;
   logic halt_r;
   logic resumed_r;  // a halt was released
@@ -364,6 +365,7 @@ module stn_order_formal
       if (cmpl_valid) begin
         running_r[report_slot]  <= 1'b0;
         reported_r[report_slot] <= 1'b1;
+        ok_r[report_slot]       <= cmpl.status == STATUS_OK;
       end
       if (post) begin
         reported_r[post_slot] <= 1'b0;
@@ -762,6 +764,10 @@ module stn_order_formal
       cover (cmpl_valid && encode_r[report_slot] && (running_r & ~(SLOTS'(1) << report_slot)) != '0);
       cover (halting_report);
       cover (desc_accept && resumed_r);
+
+      // First completions after reset
+      cover (post);
+      cover (post && !encode_r[post_slot] && ok_r[post_slot]);
     end
 
     // Progress of the oldest job, through the stay in each stage

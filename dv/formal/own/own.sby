@@ -1,18 +1,23 @@
 [tasks]
+base
 own
 cover
 
 [options]
+base: mode bmc
+base: depth 32
 own: mode prove
 own: depth 8
 cover: mode cover
 cover: depth 60
 
 [engines]
+base: abc bmc3
 own: smtbmc yices
 cover: smtbmc yices
 
 [script]
+base: read_slang -DSYNTHESIS stn_pkg.sv stn_sched_pkg.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_decode.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_stop_reader_free.sv stn_stop_crc_free.sv stn_stop_packer_free.sv stn_stop.sv stn_ram_1p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_own_formal.sv --top stn_own_formal
 own: read_slang -DSYNTHESIS stn_pkg.sv stn_sched_pkg.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_decode.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_stop_reader_free.sv stn_stop_crc_free.sv stn_stop_packer_free.sv stn_stop.sv stn_ram_1p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_own_formal.sv --top stn_own_formal
 cover: read_slang -DSYNTHESIS -G CHECK_LLR=0 -G CHECK_HARD=0 -G COVER=1 stn_pkg.sv stn_sched_pkg.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_decode.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_stop_reader_free.sv stn_stop_crc_free.sv stn_stop_packer_free.sv stn_stop.sv stn_ram_1p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_own_formal.sv --top stn_own_formal
 setundef -undriven -anyseq

@@ -570,6 +570,11 @@ module stn_own_formal
       cover (u_env.u_sched.u_output.state_r == 2'd1 &&
              u_env.u_sched.u_output.job_r.status != STATUS_OK &&
              u_env.u_sched.u_output.read_pending_r);
+
+      // First release by each owner
+      cover (stop_abort_done);
+      cover (stop_verdict_valid && stop_verdict_stop == STOP_NONE);
+      cover (stop_out_done);
     end
 
     if (rst_n && CHECK_HARD) begin
