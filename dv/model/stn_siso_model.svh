@@ -38,6 +38,8 @@ class stn_siso_model;
   int dstate_writes[4];  // decided-state words written, per engine
   int decided_bits;  // words written with the decoder's own decided bit
   int flagged_kept;  // flagged words passed on unchanged
+  bit last_decided[4];  // last stage of the segment decided after it, per engine
+  bit last_accepted[4];  // of them, accepted in it
 
   // Diagnostic only: with exchange clear, decided bits are not written, so no word is
   // ever flagged and decisions act through the forward metrics alone.
@@ -106,6 +108,8 @@ class stn_siso_model;
       metric_stages[t] = w;
       dstate_reads[t] = 0;
       dstate_writes[t] = 0;
+      last_decided[t] = 1'b0;
+      last_accepted[t] = 1'b0;
     end
   endfunction
 
@@ -393,6 +397,8 @@ class stn_siso_model;
       if (!decide) continue;
       for (int stage = t * w; stage < (t + 1) * w; stage++) if (decided[dbase + stage] >= 0) metric_stages[t]--;
       for (int i = 0; i < words; i++) if (word_gained[t * words + i]) dstate_writes[t]++;
+      last_decided[t] = decided[dbase + last_of_segment(t)] >= 0;
+      last_accepted[t] = last_decided[t] && accepted_at[dbase + last_of_segment(t)] == pass_count;
     end
     if (decide) for (int stage = 0; stage < k; stage++) if (decided[dbase + stage] >= 0) decided_total++;
 

@@ -9,6 +9,8 @@ class stn_half_record;
   int metric_stages[4];  // stages whose alpha was written and read, per engine
   int dstate_reads[4];  // decided-state words read, per engine
   int dstate_writes[4];  // decided-state words written, per engine
+  bit last_decided[4];  // last stage of the segment decided after it, per engine
+  bit last_accepted[4];  // of them, accepted in it
   int decided_bits;  // words written with the decoder's own decided bit
   int flagged_kept;  // flagged words read and passed on
   int flagged_words;  // flagged words in the extrinsic memory after it
@@ -167,6 +169,8 @@ class stn_turbo_model;
         record.metric_stages = siso.metric_stages;
         record.dstate_reads = siso.dstate_reads;
         record.dstate_writes = siso.dstate_writes;
+        record.last_decided = siso.last_decided;
+        record.last_accepted = siso.last_accepted;
         record.decided_bits = siso.decided_bits;
         record.flagged_kept = siso.flagged_kept;
         record.flagged_words = 0;

@@ -14,5 +14,6 @@ package stn_tb_pkg;
   `include "stn_tb_feature_tests.svh"
   `include "stn_tb_cover_tests.svh"
   `include "stn_tb_gls_tests.svh"
+  `include "stn_tb_edge_tests.svh"
 
 endpackage
