@@ -31,6 +31,7 @@ file                         contents
                              and energy tests
 ``stn_tb_cover_tests.svh``   directed tests of bus, queue and reset cover
                              points
+``stn_tb_edge_tests.svh``    access counters at job edges
 ============================ ==================================================
 
 The memory model is a sparse memory of 64-bit words. Each cycle it draws
@@ -294,6 +295,26 @@ test                         finding checks
                                      power-up (randomized), then a reset in the
                                      middle of an ESD decode and an ESD job in
                                      the first cycle after it
+``acc_edges``                ---     back-to-back decode jobs with early state
+                                     decision (T = 10 to 60, S = 1 or 2) at
+                                     K = 40, 136, 6,144 and random small K, CRC,
+                                     sign, both or no stop rule and limits of 1
+                                     to 8, all queued at once on a fast memory:
+                                     every counter against the model. The log
+                                     counts the jobs with decided stages and the
+                                     loads done before the output of the job
+                                     ahead, and the test fails if no job decided
+                                     a stage
+``acc_last_stage``           ---     jobs that run to their limit and end on a
+                                     decided stage: the model must report the
+                                     last stage of a segment decided in the last
+                                     half-iteration, accepted in it (S equal to
+                                     the limit) or decided earlier and read
+                                     (S = 1), at K = 40, 136, 528, 6,144 and
+                                     random K. Each is followed by a K = 40 job
+                                     with decisions from half-iteration 1, whose
+                                     load must end before the output of the job
+                                     ahead begins
 ``harq_saturate``            ---     chains of four or five transmissions in rv
                                      orders such as 0, 2, 3, 1, noiseless, E up
                                      to 1.8 N, shared and separate buffers: more
@@ -365,6 +386,37 @@ Where a test relies on a property of the model's decode (decisions in the
 first half-iteration, a conflict, saturation, two walks), it checks the
 property on the job and fails as a test precondition when it does not hold,
 so the test cannot pass without reaching its case.
+
+The decode of a job is not visible at the ports, so ``acc_edges`` and
+``acc_last_stage`` judge its start from what is. A job's load has ended with its
+last LLR beat and its last soft-buffer write response. The output of the job
+ahead begins after that job's decode has ended, with its first decoded-bit
+write address. A job whose load ended before that address could start its
+decode as soon as the decode ahead ended, which is the case where the last
+access strobes of one job and the first strobes of the next meet. Whether the
+decode started in exactly the next cycle is not observed. Both tests print one
+line per job with these cycles and the margin between them.
+
+========================== =====================================================
+run                        result
+========================== =====================================================
+``acc_edges``, seed 1      24 jobs, 18 with decided stages, 7 of 23 loads done
+                           before the output ahead (margin -2,497 to 211 cycles)
+``acc_edges``, seed 2      24 jobs, 20 with decided stages, 9 of 23 loads done
+                           before the output ahead (margin -2,613 to 190 cycles)
+``acc_last_stage``, seed 1 6 jobs drawn to end on a stage accepted in their
+                           last half-iteration and 6 on one decided earlier,
+                           every follower loaded 24 to 149 cycles before the
+                           output
+``acc_last_stage``, seed 2 the same counts, 35 to 149 cycles
+========================== =====================================================
+
+The four runs pass with every counter equal to the model, on the block as it
+is and on the block before the engines registered their access strobes
+(``dv/tb/run_list.sh``, as ``make test-top`` runs it). Most loads that end
+after the output ahead follow a job that stopped early by CRC or sign
+stability (20 of 30 on the two seeds), and the others follow a job that ran to
+its limit.
 
 The ``energy`` test takes ``+ES_N0``, ``+ESD``, ``+ESD_THRESH``,
 ``+ESD_START``, ``+STOP`` (``crc``, ``sign``, ``both`` or ``none``), ``+SIGN``
@@ -445,6 +497,11 @@ cover point                                hit when
                                            bit that contradicts the receiver's own
 ``esd_pair``                               a job reads the decisions its predecessor
                                            left
+``esd_ends_on_accepted_stage``,            a job ends on a last segment stage accepted
+``esd_ends_on_read_stage``                 in its last half-iteration, or decided
+                                           earlier and read in it
+``load_done_before_previous_output``       a load ends before the first decoded-bit
+                                           write address of the job ahead
 ``qpp_random_pair``                        a valid (f1, f2) off the table
 ``transmitted_checked``                    decoded bytes checked against the sent
                                            block
@@ -579,8 +636,8 @@ writes ``build/tb/latency.txt``, ``make latency-enc`` runs latency_enc into
 test runs by hand as
 ``build/tb/obj/Vstn_tb_top +TEST=<name> +SEED=<n> +JOBS=<n>``, with
 ``+MAX_CYCLES`` for the watchdog (four million cycles by default) and
-``+CASE_LIMIT`` for the number of case lines printed (40 by default). The list
-of 53 runs took 6 minutes 32 seconds with ``TB_PARALLEL=3`` after the build
+``+CASE_LIMIT`` for the number of case lines printed (40 by default). Before the
+four ``acc_*`` runs were added, the list of 53 runs took 6 minutes 32 seconds with ``TB_PARALLEL=3`` after the build
 (``make test-top`` on a machine shared with other jobs, at a load average
 above 30), and the build took about four minutes there. Most of the time of
 the short tests is spent in the constraint solver that ``randomize()`` calls,

@@ -108,8 +108,8 @@ class stn_tb_edge_tests extends stn_tb_gls_tests;
   endfunction
 
   // Cycles from the end of job j's load to the first decoded-bit address of the job before
-  // it. Above zero, the load was complete before the previous decode ended, so the decode of
-  // j could start in the cycle after it.
+  // it. Above zero, the load ended before that output began, so the decode of j had no load
+  // to wait for when the decode ahead ended.
   function longint load_margin(stn_tb_job previous, stn_tb_job j);
     if (!output_start.exists(previous.num) || !load_done.exists(j.num)) return -(1 << 30);
     return output_start[previous.num] - load_done[j.num];
@@ -234,8 +234,9 @@ class stn_tb_edge_tests extends stn_tb_gls_tests;
 
   // A JOB THAT ENDS ON A DECIDED STAGE
   // The last stage of a segment is decided in the job's last half-iteration, accepted in it
-  // or read from an earlier one, so the job's last decided-state and state-metric strobes
-  // fall at its end. The job runs to its limit, so no half-iteration is dropped after it.
+  // or decided earlier, so the job ends with the decided-state write of its last word or
+  // with its last metric accesses skipped. The job runs to its limit, so no half-iteration
+  // is dropped after it.
   function bit ends_decided(stn_tb_job j, bit accepted);
     stn_half_record last;
     if (j.exp.status != STATUS_OK || j.trace == null || j.exp.half_iters == 0) return 1'b0;
@@ -311,18 +312,21 @@ class stn_tb_edge_tests extends stn_tb_gls_tests;
       stn_half_record last = j.trace.half[j.exp.half_iters-1];
       string          engines = "";
       bit             accepted = 1'b0;
+      bit             read = 1'b0;
       longint         margin = load_margin(j, next);
       for (int t = 0; t < LANES; t++) begin
         if (last.last_decided[t]) engines = {engines, $sformatf(" %0d%s", t,
                                              last.last_accepted[t] ? "a" : "r")};
         if (last.last_decided[t] && last.last_accepted[t]) accepted = 1'b1;
+        if (last.last_decided[t] && !last.last_accepted[t]) read = 1'b1;
       end
       $display("LAST_STAGE job %0d K=%0d H=%0d engines%s load_done=%0d output=%0d, next job %0d load_done=%0d margin=%0d",
                j.num, j.d.k, j.exp.half_iters, engines,
                load_done.exists(j.num) ? load_done[j.num] : -1,
                output_start.exists(j.num) ? output_start[j.num] : -1, next.num,
                load_done.exists(next.num) ? load_done[next.num] : -1, margin);
-      stn_tb_cover::hit(accepted ? "esd_ends_on_accepted_stage" : "esd_ends_on_read_stage");
+      if (accepted) stn_tb_cover::hit("esd_ends_on_accepted_stage");
+      if (read) stn_tb_cover::hit("esd_ends_on_read_stage");
       if (margin > 0) ahead++;
       else stn_tb_report::fail(next.num, "test precondition: load done before the output of the job ahead",
                                "above 0 cycles", $sformatf("%0d", margin));
