@@ -297,9 +297,10 @@ test                         finding checks
                                      the first cycle after it
 ``acc_edges``                ---     back-to-back decode jobs with early state
                                      decision (T = 10 to 60, S = 1 or 2) at
-                                     K = 40, 136, 6,144 and random small K, CRC,
-                                     sign, both or no stop rule and limits of 1
-                                     to 8, all queued at once on a fast memory:
+                                     K = 40, 136, 6,144 and random K, mostly
+                                     small, with CRC, sign, both or no stop rule
+                                     and limits of 1 to 8, all queued at once on
+                                     a fast memory:
                                      every counter against the model. The log
                                      counts the jobs with decided stages and the
                                      loads done before the output of the job
@@ -636,10 +637,12 @@ writes ``build/tb/latency.txt``, ``make latency-enc`` runs latency_enc into
 test runs by hand as
 ``build/tb/obj/Vstn_tb_top +TEST=<name> +SEED=<n> +JOBS=<n>``, with
 ``+MAX_CYCLES`` for the watchdog (four million cycles by default) and
-``+CASE_LIMIT`` for the number of case lines printed (40 by default). Before the
-four ``acc_*`` runs were added, the list of 53 runs took 6 minutes 32 seconds with ``TB_PARALLEL=3`` after the build
-(``make test-top`` on a machine shared with other jobs, at a load average
-above 30), and the build took about four minutes there. Most of the time of
+``+CASE_LIMIT`` for the number of case lines printed (40 by default). Before
+the four ``acc_*`` runs were added, the list of 53 runs took 6 minutes 32
+seconds with ``TB_PARALLEL=3`` after the build (``make test-top`` on a machine
+shared with other jobs, at a load average above 30), and the build took about
+four minutes there. The four ``acc_*`` runs take about 70 seconds of simulation
+between them. Most of the time of
 the short tests is spent in the constraint solver that ``randomize()`` calls,
 at about four jobs a second.
 
