@@ -4,6 +4,8 @@ Design review
 The architecture was reviewed before any RTL by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second reading of the plan added DR10 to DR12.
+DR13 comes from the register that the engines put on their access strobes
+for timing, worked through the same job-edge cases before it was added.
 Each finding below changed the plan. The column "covered by" names the test,
 assertion or run that covers it, and the last column gives the outcome of one
 run of each on the RTL of this revision. Top-level tests ran as
@@ -165,3 +167,22 @@ are on in every test were checked by those same runs.
        limited to 88 so every metric spread stays below 512.
      - ``test-siso`` saturated-input cases, ``strong_channel`` (top level)
      - passed: ``make test-siso``, ``strong_channel`` (4 jobs)
+   * - DR13
+     - A registered access strobe reaches the counters a cycle after its
+       access. If it also passed the counters' input register, the last
+       accesses of a job would arrive after the stage event that ends the
+       job, and a strobe held while the engine clock is stopped would be
+       counted again.
+     - medium
+     - ``stn_sched_stats`` takes the engines' strobes without its own input
+       register, so they line up with the stage events of their cycle, and the
+       top level counts a strobe only after a cycle in which the engine clock
+       was enabled (``engine_clocked_r``).
+     - ``acc_edges`` and ``acc_last_stage`` (top level), the ``a_take_quiet``
+       assertion of ``stn_sched_stats``, ``test-sched`` and ``test-siso``
+     - passed: ``acc_edges`` and ``acc_last_stage`` (seeds 1 and 2),
+       ``make test-sched``, ``make test-siso``. On a copy without the
+       enable qualifier (a deliberate test bug) both tests stopped on
+       ``a_take_quiet``. On a copy whose engine strobes also passed the input
+       register both passed, because the end of a job leaves more than one
+       idle cycle before the next decode takes its counters.

@@ -87,7 +87,9 @@ make -j8 lint test elab coverage formal mutants
   (`doc/coverage.rst`).
 - `formal` runs every SymbiYosys task (`formal-qpp`, `formal-dma`,
   `formal-esd`, `formal-order`, `formal-own`) and fails unless each reports
-  PASS (`doc/formal.rst`).
+  PASS. It also runs `formal-bugs`, which fails unless both deliberate test
+  bugs of `dv/formal/bugs.tsv` end in a failed proof with a trace
+  (`doc/formal.rst`).
 - `mutants` applies every row of the mutant table to a copy of the
   repository and runs the row's unit test against it. It fails unless every
   row is killed, proved equivalent with eqy, or one of at most two waived
@@ -203,10 +205,12 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   ring slots, and the ownership proof replaces the readers, CRC unit and
   packer of `stn_stop` by free models. Both take reset only in the first
   cycle, so these parts rest on simulation (`doc/formal.rst`).
-- `make formal-order` and `make formal-own` prove by k-induction with base
-  cases of 6 and 8 cycles, shorter than the first dispatch from reset, so a
-  fault there shows as an undecided induction step rather than as a trace
-  from reset. The target still fails on it.
+- `make formal-order` and `make formal-own` check their first 42 and 32
+  cycles from reset with a bounded `base` task, which reaches the first decode
+  job posted (cycle 39) and the first buffer released at the end of a read-out
+  (cycle 28). A fault that needs more cycles from reset shows only as an
+  undecided induction step of the prove tasks, with no trace. The target
+  still fails on it.
 - In simulation the progress of jobs is checked only by a 2^18-cycle watchdog
   (`stn_csr.a_head_progress`). The bounds of 58 and 232 cycles are formal
   results for the harness timing only.
@@ -253,11 +257,6 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 - The netlist replay (`make gls`) checks only what its jobs reach. AXI
   errors, K = 6,144, repeated circular-buffer walks and a reset in traffic
   are never run on the netlist.
-- Some counters that are loaded at the start of each job and read only while
-  it runs have no reset (`rows_left_r` and `remaining_r` of `stn_stop`,
-  `count1_r`, `count2_r` and `chunk_count_r` of `stn_enc`, `run_cycles_r` of
-  `stn_sched`). From X they became known in the netlist runs, but the rule
-  that control state is reset asks for a reset on them.
 - The netlist test replays the inputs that the class-based testbench gave the
   RTL instead of running that testbench on the netlist, because a Verilator
   build of the netlist did not finish its front end in 43 minutes.
