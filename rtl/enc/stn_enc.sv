@@ -195,8 +195,13 @@ module stn_enc
     end
   end
 
+  // The job fields are reset although each job loads them, because the first job start after
+  // reset reads them in the cycle they are loaded, where only the datapath masks them. Without
+  // the reset the netlist from X keeps the output FIFO count of stn_enc_pack at X.
   always_ff @(posedge i_clk) begin
-    if (i_start && state_r == ENC_IDLE) begin
+    if (!i_rst_n) begin
+      job_r <= '0;
+    end else if (i_start && state_r == ENC_IDLE) begin
       job_r.k        <= i_desc.k;
       job_r.f        <= i_desc.f;
       job_r.f1       <= i_desc.f1;
@@ -206,7 +211,12 @@ module stn_enc
       job_r.rv       <= i_desc.rv;
       job_r.in_addr  <= i_desc.llr_addr;
       job_r.out_addr <= i_desc.out_addr;
-      perm_r         <= i_perm;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start && state_r == ENC_IDLE) begin
+      perm_r <= i_perm;
     end
   end
 
