@@ -4,12 +4,23 @@ set report $out/timing_$top.txt
 
 set lib_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 read_liberty $lib_dir/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-foreach lib [lsort [glob $lib_dir/sg13g2_sram/lib/*_bm_bist_slow_1p08V_125C.lib]] {
+foreach lib [lsort [glob $lib_dir/sg13g2_sram/lib/*_slow_1p08V_125C.lib]] {
   read_liberty $lib
 }
 
 read_verilog $out/$top.v
 link_design $top
+
+# A cell without a Liberty model becomes a black box whose pins are never timed, so it fails
+set black_boxes {}
+foreach cell [get_cells -hierarchical *] {
+  if {![get_property $cell is_hierarchical] && [get_property $cell liberty_cell] in {"" NULL}} {
+    lappend black_boxes "[get_full_name $cell] ([get_property $cell ref_name])"
+  }
+}
+if {[llength $black_boxes] > 0} {
+  error "[llength $black_boxes] cells without a Liberty model: [join [lrange $black_boxes 0 4] {, }]"
+}
 read_sdc syn/orfs/constraint.sdc
 
 # The ACS recursions are the loops that no pipeline stage can break
