@@ -39,6 +39,37 @@ proc loop_slack {pattern} {
   return [sta::format_time [[lindex $ends 0] slack] 3]
 }
 
+# SLEW VIOLATIONS
+# The violators are read back from the report to name the net and driver of each pin, and a
+# line that does not parse fails the run rather than being left out
+proc net_driver {name} {
+  set net [get_nets $name]
+  set drivers [get_pins -quiet -of_objects $net -filter "direction == output"]
+  set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+  if {[llength $drivers] != 1} {
+    error "net $name has [llength $drivers] drivers"
+  }
+  set driver [lindex $drivers 0]
+  return [list [get_full_name $driver] [get_property [get_cells -of_objects $driver] ref_name] $loads]
+}
+
+sta::redirect_string_begin
+report_check_types -max_slew -violators
+set slew_report [string trimright [sta::redirect_string_end]]
+set slew_nets [dict create]
+set slew_pins 0
+foreach line [split $slew_report "\n"] {
+  if {[regexp {^(\S+)\s+[0-9.]+\s+[0-9.]+\s+-[0-9.]+ \(VIOLATED\)$} $line -> name]} {
+    dict incr slew_nets [get_full_name [get_nets -of_objects [get_pins $name]]]
+    incr slew_pins
+  } elseif {[string match "*VIOLATED*" $line]} {
+    error "unparsed slew report line: $line"
+  }
+}
+if {$slew_pins != [sta::max_slew_violation_count]} {
+  error "$slew_pins slew violators read from the report, [sta::max_slew_violation_count] counted"
+}
+
 sta::redirect_file_begin $report
 sta::report_line "Pre-layout timing of $top: slow corner 1.08 V 125 C, ideal clock, no wire parasitics"
 sta::report_line "clock i_clk period 15.625 ns, port delays from syn/orfs/constraint.sdc"
@@ -71,7 +102,14 @@ foreach {title pattern} $loops {
 }
 sta::report_line ""
 sta::report_line "Max slew violations"
-report_check_types -max_slew -violators
+sta::report_line $slew_report
+sta::report_line ""
+sta::report_line "Drivers of the max slew violations, one line a net"
+sta::report_line [format "%-6s %-6s %-18s %s" pins loads cell "net (driver)"]
+foreach net [lsort [dict keys $slew_nets]] {
+  lassign [net_driver $net] driver cell loads
+  sta::report_line [format "%-6d %-6d %-18s %s" [dict get $slew_nets $net] $loads $cell "$net ($driver)"]
+}
 sta::redirect_file_end
 
 puts "worst setup slack of $top: [sta::format_time [sta::worst_slack_cmd max] 3] ns, see $report"
