@@ -113,8 +113,10 @@ every layout unit. It has no timing exception.
 Timing before layout
 --------------------
 
-``syn/timing.tcl`` reads the slow corner libraries of the cells and the
-macros and the synthesized netlist, and applies the constraint file. The clock
+``syn/timing.tcl`` reads the slow corner libraries of the cells and of every
+SRAM macro and the synthesized netlist, and applies the constraint file. A
+cell of the netlist without a Liberty model stops the run, because OpenSTA
+would keep it as a black box and time none of its pins. The clock
 is ideal and there are no wire parasitics, so the numbers are an estimate of
 cell delays only. Hold is not reported because it means nothing without a
 clock tree. The report gives the worst setup slack, the total negative slack,
@@ -125,9 +127,12 @@ each loop. The loops are the registers ``u_fwd.metric_r`` and ``u_bwd.beta_r``
 of every engine. They cannot be pipelined, so their slack is the one that
 decides whether 64 MHz holds.
 
-The report ends with every pin over the maximum slew. They are macro inputs
-that ABC left with a weak driver and a large load (see the results). The
-layout flow buffers and resizes them before it places the cells.
+The report ends with every pin over the maximum slew, followed by one line
+for each net behind them with its violating pins, its loads, its driver and
+the driver's cell. A violator line that cannot be read back stops the run.
+The pins are macro inputs that ABC left with a weak driver and a large load
+(see the results). The layout flow buffers and resizes them before it places
+the cells.
 
 Layout
 ------
@@ -224,9 +229,10 @@ Results
 -------
 
 The synthesis and timing rows come from one ``make synth`` and one ``make
-timing`` run on the final RTL (with early state decision, the encoder and the
-state metrics in the 64-word macros). Synthesis ran with ``SYN_JOBS=2`` on an
-8-core machine that other jobs and layouts kept loaded.
+timing`` run on the final RTL, with the registered access strobes of the
+engines, the reset job counters of ``stn_stop``, ``stn_enc`` and
+``stn_sched`` and the reset job fields of ``stn_enc``. Synthesis ran with ``SYN_JOBS=2`` on an 8-core machine that
+other jobs and layouts kept loaded.
 
 .. list-table::
    :header-rows: 1
@@ -236,47 +242,73 @@ state metrics in the 64-word macros). Synthesis ran with ``SYN_JOBS=2`` on an
      - Value
      - Measured by
    * - ``stn_top`` standard cells
-     - 370,813
+     - 372,861
      - ``make synth``
    * - ``stn_top`` flip-flops
-     - 69,974
+     - 69,978
      - ``make synth``
    * - ``stn_top`` SRAM macros
      - 96
      - ``make synth``
    * - ``stn_top`` area, cells and macros
-     - 6.41 and 4.14 mm\ :sup:`2`
+     - 6.40 and 4.14 mm\ :sup:`2`
      - ``make synth``
    * - ``make synth`` wall time, ``SYN_JOBS=2``
-     - 9.0 min
+     - 7.4 min
      - ``make synth``
    * - ``stn_top`` worst setup slack at the slow corner, before layout
-     - 4.254 ns, no failing endpoint
+     - 4.281 ns, no failing endpoint
      - ``make timing``
    * - ``stn_top`` forward and backward ACS loops
-     - 8.962 and 8.523 ns
+     - 8.910 and 8.664 ns
      - ``make timing``
    * - ``make timing`` wall time
-     - 3.1 min
+     - 1.0 min
      - ``make timing``
    * - ``stn_top`` maximum slew and capacitance violations, before layout
-     - 393 and 0
+     - 374 and 0
      - ``make timing``
 
-The worst path of the block before layout runs from ``i_rst_n`` through the
-valid gating of ``stn_dma`` to ``o_axi_awvalid``, ``o_axi_wvalid`` and
-``o_axi_arvalid``. It is a path from input to output, so it gets only the 40%
-of the period left by the two port delays. The worst register path ends in
-the rate-matching walk of ``stn_enc`` (``u_walk.active_r``) at 4.46 ns, and
-the next ones in the same walk (``u_walk.issued_r``, from 4.84 ns) and in the
-address walk of ``stn_ratedm`` (``u_walk.col_count_r`` and
-``u_walk.geom_next_r``, from 5.19 ns).
+The worst path of the block before layout ends in ``u_walk.active_r`` of
+the rate-matching walk of ``stn_enc``. Next come the paths from ``i_rst_n``
+through the valid gating of ``stn_dma`` to ``o_axi_awvalid``,
+``o_axi_wvalid`` and ``o_axi_arvalid`` (from 4.30 ns), which get only the 40%
+of the period left by the two port delays, then ``u_walk.issued_r`` of the
+same walk (from 4.63 ns) and the address walk of ``stn_ratedm``
+(``u_walk.group_r`` from 4.79 ns, ``u_walk.geom_r`` from 5.01 ns).
 
-All 393 slew violations are at SRAM macro inputs, which are driven by a
-single weak cell before the layout flow buffers them: 288 bit-mask pins
-(``A_BM``) of the ``stn_llrmem`` macros, and 85 address and 20 read-enable
-pins of the boundary-metric macros (``u_boundary_ram``) of the four engines. The layout rows below
-give the violations left after routing.
+All 374 slew violations are at SRAM macro inputs, each driven by one small
+cell before the layout flow buffers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 33 25
+
+   * - Macro pins
+     - Pins
+     - Driver
+     - Slew (limit 0.60 ns)
+   * - ``A_BM[5:0]`` of the 24 word-1 macros of ``stn_llrmem``
+     - 144
+     - one ``sg13g2_nor2_1`` per bank (systematic mask, 37 loads)
+     - 1.67 ns
+   * - ``A_BM[11:6]`` of the same macros
+     - 144
+     - one ``sg13g2_inv_1`` per bank (parity-1 mask, 36 loads)
+     - 0.99 ns
+   * - ``A_ADDR[0]``, ``[3]``, ``[5]`` and ``[6]`` of the five
+       boundary-metric macros (``u_boundary_ram``) of each engine
+     - 80
+     - one AND-OR cell per bit and engine (``boundary_addr_sel``, 5 loads)
+     - 0.69 to 1.65 ns
+   * - ``B_ADDR[5]`` of the three state-metric macros (``u_alpha_ram``) of
+       engines 1 and 2
+     - 6
+     - the flop ``u_bwd.window_r[0]`` (11 loads)
+     - 0.67 ns
+
+The bit-mask net of a bank serves the word-1 macros of both LLR sets. The
+layout rows below give the violations left after routing.
 
 Layout results
 --------------
@@ -457,9 +489,9 @@ these outputs is X or Z:
   ``dv/gls/gate_enables.py`` takes from the netlist.
 
 It also checks that the ten valid and ready outputs and ``o_irq`` are 0 at
-the end of the reset. A copy of the test that never asserts the reset was
-run once by hand, and it failed on all eleven outputs and six enables, so
-the netlist does start from X.
+the end of the reset. A copy of the test that never asserts the reset,
+run once outside the make target, failed on all eleven outputs and six
+enables, so the netlist does start from X.
 
 ``make gls-test`` checks the netlist against the reference model. The
 class-based testbench runs test ``gls`` on the RTL, with its scoreboard
@@ -505,7 +537,13 @@ on two paths that cancel. ``k0_sum_r`` of ``stn_ratedm`` is reset for this
 reason, although it is loaded before it is used. It steers the ``ST_K0``
 state, and without its reset the replay failed in the first decode job at
 cycle 410, where bit 14 stayed X and the X reached the state register of
-``stn_ratedm`` and the AXI4 valids.
+``stn_ratedm`` and the AXI4 valids. ``job_r`` of ``stn_enc`` is reset for a
+similar reason. In the cycle of the first encode start after reset, the
+packer reads the code length ``job_r.e`` while it is being loaded. No chunk
+is valid then, so the value is masked in the RTL but not in the gates that
+synthesis built, and without the reset the output FIFO count of
+``stn_enc_pack`` became X in that cycle. The X reached ``o_axi_awvalid`` at
+cycle 3,039.
 
 The replay stands in for a run of the class-based testbench on the netlist.
 A Verilator build of the netlist, with the cells written from their
@@ -529,23 +567,22 @@ machine, so the model's values are carried to Icarus through files.
      - 5,288 cycles, 3,742 bytes and 80 completion words, none wrong, PASS
      - ``make gls-test``
    * - Icarus build and run of the reset test
-     - 0.7 min (4.0 GB) and 0.8 to 1.7 min (1.5 GB)
+     - 1.1 min (4.0 GB) and 1.2 min (1.5 GB)
      - ``make gls-reset``
    * - Icarus build and run of the netlist test
-     - 0.7 min (4.0 GB) and 34 min (1.5 GB)
+     - 1.0 min (4.0 GB) and 13.0 min (1.5 GB)
      - ``make gls-test``
-   * - ``make gls``, both tests and the RTL run of test ``gls``, Icarus
-       builds up to date
-     - 36 min
+   * - ``make gls``, both Icarus builds, both tests, the testbench rebuild
+       and the RTL run of test ``gls``
+     - 19.0 min
      - ``make gls``
 
-The times were taken on a machine loaded by layouts and other builds, where
-the netlist test at ``nice -n 10`` got about a fifth of one core when it was
-sampled. The Icarus build times and the shorter reset time are those of the
-run before the CRC job was added, on the same netlist. ``make gls`` starts from the netlist of
-``make synth`` (9.0 min with ``SYN_JOBS=2``) and the built top-level
-testbench (4.2 to 6.4 min with two jobs), and rebuilds them first when they
-are out of date.
+The times were taken with ``make gls`` at ``nice -n 5`` on a machine that
+layouts and other checks kept at a load of about 9 on its 8 cores. ``make
+gls`` starts from the netlist of ``make synth`` and the built top-level
+testbench, and rebuilds them first when they are out of date. The testbench
+rebuild in the run above took about a minute from the compiler cache. A
+build with an empty cache took 15.2 min with two jobs beside a synthesis run.
 
 Area by unit
 ------------
@@ -578,13 +615,13 @@ macro areas are those of the Liberty files.
      - 1.312
      - 0.000
    * - ``stn_ratedm``
-     - 39,272
+     - 39,476
      - 7,640
      - 0
      - 0.689
      - 0.000
    * - ``stn_enc``, without its ``stn_qpp``
-     - 9,364
+     - 9,591
      - 1,373
      - 3
      - 0.145
@@ -596,53 +633,57 @@ macro areas are those of the Liberty files.
      - 0.059
      - 0.000
    * - ``stn_qpp`` of the decoder, four lanes
-     - 15,837
+     - 15,783
      - 1,177
      - 0
      - 0.204
      - 0.000
    * - ``stn_llrmem``
-     - 2,993
+     - 3,107
      - 366
      - 56
      - 0.049
      - 2.352
    * - ``stn_siso``, each of four, without its ``stn_esd``
-     - 18,101 to 19,149
-     - 3,121 to 3,290
+     - 18,193 to 19,184
+     - 3,127 to 3,296
      - 8
-     - 0.309 to 0.326
+     - 0.308 to 0.327
      - 0.298
    * - ``stn_esd``, each of four
-     - 7,191
+     - 7,204
      - 1,308
      - 1
      - 0.125
      - 0.080
    * - ``stn_stop``
-     - 65,484
+     - 66,541
      - 13,437
      - 0
-     - 1.186
+     - 1.184
      - 0.000
    * - ``stn_sched``
-     - 18,997
-     - 3,347
+     - 18,929
+     - 3,323
      - 0
-     - 0.323
+     - 0.321
      - 0.000
    * - ``stn_top`` glue
-     - 42
+     - 51
+     - 4
      - 0
-     - 0
-     - 0.000
+     - 0.001
      - 0.000
    * - Total
-     - 370,813
-     - 69,974
+     - 372,861
+     - 69,978
      - 96
-     - 6.407
+     - 6.404
      - 4.137
+
+The four flip-flops of the glue hold the clock enable of each engine for a
+cycle, so the access counters of ``stn_sched`` see it beside the registered
+strobes of the engine.
 
 Each engine holds its state metrics in three ``RM_IHPSG13_2P_64x32_c2``
 macros (0.158 mm\ :sup:`2`) instead of five ``RM_IHPSG13_2P_256x16_c2_bm_bist``
