@@ -231,8 +231,8 @@ Results
 The synthesis and timing rows come from one ``make synth`` and one ``make
 timing`` run on the final RTL, with the registered access strobes of the
 engines, the reset job counters of ``stn_stop``, ``stn_enc`` and
-``stn_sched`` and the reset job fields of ``stn_enc``. Synthesis ran with ``SYN_JOBS=2`` on an 8-core machine that
-other jobs and layouts kept loaded.
+``stn_sched`` and the reset job fields of ``stn_enc``. Synthesis ran with
+``SYN_JOBS=2`` on an 8-core machine that other jobs and layouts kept loaded.
 
 .. list-table::
    :header-rows: 1
@@ -299,7 +299,7 @@ cell before the layout flow buffers it.
    * - ``A_ADDR[0]``, ``[3]``, ``[5]`` and ``[6]`` of the five
        boundary-metric macros (``u_boundary_ram``) of each engine
      - 80
-     - one AND-OR cell per bit and engine (``boundary_addr_sel``, 5 loads)
+     - one AND-OR-invert cell per bit and engine (``boundary_addr_sel``, 5 loads)
      - 0.69 to 1.65 ns
    * - ``B_ADDR[5]`` of the three state-metric macros (``u_alpha_ram``) of
        engines 1 and 2
@@ -581,7 +581,7 @@ The times were taken with ``make gls`` at ``nice -n 5`` on a machine that
 layouts and other checks kept at a load of about 9 on its 8 cores. ``make
 gls`` starts from the netlist of ``make synth`` and the built top-level
 testbench, and rebuilds them first when they are out of date. The testbench
-rebuild in the run above took about a minute from the compiler cache. A
+rebuild in the run above took 2.4 min from the compiler cache. A
 build with an empty cache took 15.2 min with two jobs beside a synthesis run.
 
 Area by unit
