@@ -353,7 +353,7 @@ row's line and the line where the runner found it.
      - ``clk_en_r <= 1'b0;``
      - ``clk_en_r <= 1'b1;``
      - ``test-sched``
-     - killed (check)
+     - killed (assertion)
    * - M24
      - siso
      - control
@@ -397,7 +397,7 @@ row's line and the line where the runner found it.
    * - M29
      - stop
      - datapath
-     - ``stop/stn_stop_crc.sv:66``
+     - ``stop/stn_stop_crc.sv:66, now 68``
      - ``holding_r <= 1'b0;``
      - ``holding_r <= 1'b1;``
      - ``test-stop``
@@ -405,7 +405,7 @@ row's line and the line where the runner found it.
    * - M30
      - stop
      - control
-     - ``stop/stn_stop_reader.sv:185``
+     - ``stop/stn_stop_reader.sv:185, now 186``
      - ``: ((WORD_BITS'(1) << chunk_count) - 1'b1);``
      - ``: ((WORD_BITS'(1) << chunk_count) + 1'b1);``
      - ``test-stop``
@@ -533,7 +533,10 @@ with the change and the assertion never fired.
 No other row has left the table. Every line of the rows on files that were
 later reformatted to Verible's style (``rtl/stop``, ``stn_llrmem.sv`` and
 ``stn_sched_load.sv``) was found again: M07, M08, M27 and M28 by the diff,
-M22, M29 and M30 at unchanged lines.
+M22, M29 and M30 at unchanged lines. The synchronous resets later added to
+the job counters of ``stn_stop_crc``, ``stn_stop_reader`` and
+``stn_sched_load`` moved M29 by two lines and M30 by one, and the runner
+found both by the diff. M22 stayed at its line.
 
 What was run
 ------------
@@ -569,6 +572,19 @@ themselves ran for seconds in most killed rows, because a
 killed test stops at its first failed check or assertion. Before the cache,
 one build of the ``stn_csr`` testbench took 375 s at the same load, and a
 mutated one 59 s with the cache.
+
+After the access strobes of ``stn_siso`` were registered and the job counters
+of ``rtl/stop``, ``rtl/enc`` and ``stn_sched_load`` got a synchronous reset,
+the rows on the changed files (M22, M29 and M30) ran again on the RTL of
+commit ``8278efe`` with ``make -j3 mutant-M22 mutant-M29 mutant-M30`` and
+``run.sh -r``, which took 375 s of wall time including the unmutated ``make
+test-sched`` and ``make test-stop``. No row of the table sits in
+``stn_siso.sv``, ``stn_top.sv``, ``stn_sched_stats.sv``,
+``stn_enc_trellis.sv`` or ``stn_enc_pack.sv``. All three were killed, and the
+result column gives this run for them. M29 and M30 were killed by a check, as
+before. In the full run a check killed M22, and now the assertion
+``a_load_set_apart`` of ``stn_sched``, added after that run, fires first. The
+other 34 rows were not run again.
 
 The results of earlier runs, before the table was followed through the
 history, are in the history of this note.
