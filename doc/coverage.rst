@@ -206,8 +206,8 @@ file                                contents
 Results
 -------
 
-``make coverage`` passed on the RTL of this note with the regression of 54
-runs and the unit tests (85 coverage files). The figures are from
+``make coverage`` passed on the RTL of this note with the regression of 58
+runs and the unit tests (89 coverage files). The figures are from
 ``build/coverage/report.txt``:
 
 ======== ================= ======== ================= ========
@@ -272,12 +272,15 @@ point                                cover point or exclusion
   a required case of ``make test-stop``.
 
 The arm of ``stn_sched_load.sv`` 154 that keeps the margin at 7 is held by
-``margin_held_at_max`` as well. The cover-point check of the run read the 120
+``margin_held_at_max`` as well. The cover-point check of the run read the 123
 points of ``dv/tests/cases/cover_points.list``, and every point had hits.
 
-The run took 26 minutes of wall time (``make -j3 TB_PARALLEL=3 coverage``)
-from empty build folders, on a machine with a load average between 15 and 19
-from other work. CPU time was not measured.
+The run took 11 minutes of wall time (``make -j3 TB_PARALLEL=3 coverage``) on
+a machine with a load average near 10 from other work. It rebuilt the
+regression simulator, while the unit simulators with coverage had been built
+by a run on the same RTL with 54 regression runs, which started from empty
+build folders, took 26 minutes at a load average between 15 and 19, and gave
+the same line and branch figures. CPU time was not measured.
 
 What is not measured
 --------------------
