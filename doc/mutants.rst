@@ -449,11 +449,11 @@ row's line and the line where the runner found it.
      - ``if (state_r == ENC_GEOM) begin``
      - ``if (state_r != ENC_GEOM) begin``
      - ``test-enc``
-     - killed (assertion)
+     - killed (check)
    * - M36
      - enc
      - datapath
-     - ``enc/stn_enc.sv:257``
+     - ``enc/stn_enc.sv:257, now 267``
      - ``assign o_rd_cmd_bytes = (DMA_BYTES_W'(job_r.k) - DMA_BYTES_W'(job_r.f) + DMA_BYTES_W'(7)) >> 3;``
      - ``assign o_rd_cmd_bytes = (DMA_BYTES_W'(job_r.k) + DMA_BYTES_W'(job_r.f) + DMA_BYTES_W'(7)) >> 3;``
      - ``test-enc``
@@ -536,7 +536,8 @@ later reformatted to Verible's style (``rtl/stop``, ``stn_llrmem.sv`` and
 M22, M29 and M30 at unchanged lines. The synchronous resets later added to
 the job counters of ``stn_stop_crc``, ``stn_stop_reader`` and
 ``stn_sched_load`` moved M29 by two lines and M30 by one, and the runner
-found both by the diff. M22 stayed at its line.
+found both by the diff. M22 stayed at its line. The reset of the job fields
+of ``stn_enc`` moved M36 by ten lines, and M35 stayed at its line.
 
 What was run
 ------------
@@ -580,11 +581,24 @@ commit ``8278efe`` with ``make -j3 mutant-M22 mutant-M29 mutant-M30`` and
 ``run.sh -r``, which took 375 s of wall time including the unmutated ``make
 test-sched`` and ``make test-stop``. No row of the table sits in
 ``stn_siso.sv``, ``stn_top.sv``, ``stn_sched_stats.sv``,
-``stn_enc_trellis.sv`` or ``stn_enc_pack.sv``. All three were killed, and the
-result column gives this run for them. M29 and M30 were killed by a check, as
-before. In the full run a check killed M22, and now the assertion
-``a_load_set_apart`` of ``stn_sched``, added after that run, fires first. The
-other 34 rows were not run again.
+``stn_enc_trellis.sv`` or ``stn_enc_pack.sv``. When the job fields of
+``stn_enc`` got their reset, M35 and M36 ran again the same way on the RTL of
+commit ``80ffc0e``, in 41 s including the unmutated ``make test-enc``. All
+five were killed, and the result column gives these runs for them:
+
+==== ============ ============ ========================================
+row  full run     this run     first failure in the log now
+==== ============ ============ ========================================
+M22  check        assertion    ``a_load_set_apart`` of ``stn_sched``,
+                               added after the full run
+M29  check        check
+M30  check        check
+M35  assertion    check        the output bytes of K = 40 jobs, ahead
+                               of ``a_position_in_buffer``
+M36  assertion    assertion
+==== ============ ============ ========================================
+
+The other 32 rows were not run again.
 
 The results of earlier runs, before the table was followed through the
 history, are in the history of this note.
