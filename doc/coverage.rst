@@ -215,7 +215,7 @@ unit     lines             %        branches          %
 ======== ================= ======== ================= ========
 csr      145 / 145         100.0    125 / 125         100.0
 dma      146 / 146         100.0    119 / 119         100.0
-enc      166 / 166         100.0    152 / 152         100.0
+enc      170 / 170         100.0    155 / 155         100.0
 esd      87 / 87           100.0    81 / 81           100.0
 llrmem   35 / 35           100.0    37 / 37           100.0
 prim     39 / 39           100.0    33 / 33           100.0
@@ -225,21 +225,22 @@ sched    292 / 292         100.0    258 / 258         100.0
 siso     113 / 113         100.0    108 / 108         100.0
 stop     137 / 137         100.0    133 / 133         100.0
 top      3 / 3             100.0    2 / 2             100.0
-total    1578 / 1578       100.0    1452 / 1452       100.0
+total    1582 / 1582       100.0    1455 / 1455       100.0
 ======== ================= ======== ================= ========
 
 The exclusions removed 161 line and 134 branch points, most of them the
 assertion support code (121 points, 119 of them hit) and the arms that return
 (30 points). No unit is below 90%, and every counted point was hit.
 
-The RTL changes since the previous run add 16 line and 11 branch points, among
-them the first points of ``stn_top`` (the register that marks an engine's open
-clock gate for the access counters), the registered access strobes of
-``stn_siso`` and the job-counter updates that moved into reset blocks in
-``stn_stop_crc`` and ``stn_enc_pack``. Every one was hit, so none needed a new
-test or an exclusion. A reset that shares the ``if`` of a start (in
-``stn_enc_trellis`` and the load cycle counter of ``stn_sched_load``) adds no
-point, because conditions are not measured.
+The RTL changes since the previous run add 20 line and 14 branch points,
+among them the first points of ``stn_top`` (the register that marks an
+engine's open clock gate for the access counters), the registered access
+strobes of ``stn_siso``, the reset of the job fields of ``stn_enc`` and the
+job-counter updates that moved into reset blocks in ``stn_stop_crc`` and
+``stn_enc_pack``. Every one was hit, so none needed a new test or an
+exclusion. A reset that shares the ``if`` of a start (in ``stn_enc_trellis``
+and the load cycle counter of ``stn_sched_load``) adds no point, because
+conditions are not measured.
 
 Seven points in ``stn_sched`` and ``stn_stop`` had no test before the cases
 of section "Cover points". Five are now reached by ``make test-sched``, and
@@ -275,12 +276,12 @@ The arm of ``stn_sched_load.sv`` 154 that keeps the margin at 7 is held by
 ``margin_held_at_max`` as well. The cover-point check of the run read the 123
 points of ``dv/tests/cases/cover_points.list``, and every point had hits.
 
-The run took 11 minutes of wall time (``make -j3 TB_PARALLEL=3 coverage``) on
-a machine with a load average near 10 from other work. It rebuilt the
-regression simulator, while the unit simulators with coverage had been built
-by a run on the same RTL with 54 regression runs, which started from empty
-build folders, took 26 minutes at a load average between 15 and 19, and gave
-the same line and branch figures. CPU time was not measured.
+The run took 8 minutes of wall time (``make -j3 TB_PARALLEL=3 coverage``) on
+a machine with a load average between 10 and 12 from other work. It rebuilt
+the regression simulator and the unit simulator of ``make test-enc``, while
+the other unit simulators with coverage had been built by earlier runs. The
+first of those started from empty build folders and took 26 minutes at a load
+average between 15 and 19. CPU time was not measured.
 
 What is not measured
 --------------------
