@@ -112,8 +112,8 @@ Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 `make esd-study`, `make esd-loss`, `make iter-study`, `make energy`,
 `make fer-model`, `make synth`, `make timing`, `make timing-siso`,
 `make pnr UNIT=<unit>` (one unit a run, `doc/implementation.rst`) and
-`make gls` (the netlist tests, 12 to 36 minutes after `make synth`, which
-takes about 9 minutes, depending on the load of the machine).
+`make gls` (the netlist tests, about 19 minutes after `make synth`, which
+takes 7 to 15 minutes, depending on the load of the machine).
 
 ## Measured results
 
@@ -136,9 +136,9 @@ takes about 9 minutes, depending on the load of the machine).
 | decided-state memory accesses per bit at that point, T = 80, in the same order | block 0.005, 0.005, 0.628, 0.213 | | `make energy` |
 | line and branch coverage of the RTL | 100.0% and 100.0% | at least 90% | `make coverage` |
 | mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
-| forward ACS loop slack at the slow corner, before layout | 8.96 ns | at least 0 | `make timing` |
-| worst setup slack of the block at the slow corner, before layout | 4.25 ns | at least 0 | `make timing` |
-| synthesized block: cells, flip-flops, SRAM macros, area | 370,813, 69,974, 96, 10.5 mm² | | `make synth` |
+| forward ACS loop slack at the slow corner, before layout | 8.91 ns | at least 0 | `make timing` |
+| worst setup slack of the block at the slow corner, before layout | 4.28 ns | at least 0 | `make timing` |
+| synthesized block: cells, flip-flops, SRAM macros, area | 372,861, 69,978, 96, 10.5 mm² | | `make synth` |
 | `stn_enc` layout: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations | 2.714 and 5.708 ns, 0.091 and 0.054 ns, 0, 0 | slack at least 0, none, none | `make pnr UNIT=stn_enc` |
 | `stn_sched` layout, the same figures | 3.904 and 5.327 ns, 0.459 and 0.190 ns, 0, 0 | slack at least 0, none, none | `make pnr UNIT=stn_sched` |
 | `stn_llrmem` layout, the same figures | 1.119 and 4.148 ns, 0.236 and 0.116 ns, 0, 0 (44 slew and 19 capacitance violations left) | slack at least 0, none, none | `make pnr UNIT=stn_llrmem` |
@@ -244,9 +244,10 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   `stn_siso` in the RTL, which is not made.
 - `stn_csr` stopped once in the antenna repair after global routing on the
   same GRT-0183 fault, so it repairs antennas after detailed routing only.
-- Before layout, 393 pins violate the maximum slew (`make timing`), all of
-  them SRAM macro inputs in `stn_llrmem` and in the engines' boundary-metric
-  macros. `stn_enc` and `stn_sched` have none after routing, and
+- Before layout, 374 pins violate the maximum slew (`make timing`), all of
+  them SRAM macro inputs: the bit masks of the word-1 macros of `stn_llrmem`,
+  and address pins of the boundary-metric and state-metric macros of the
+  engines. `stn_enc` and `stn_sched` have none after routing, and
   `stn_llrmem` still has 44 slew and 19 capacitance violations at its macro
   inputs (`make pnr UNIT=stn_llrmem`). For `stn_siso` the figure after
   routing is not known.
