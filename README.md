@@ -103,10 +103,10 @@ because the mutant runner follows moved lines through the history.
 `PDK_ROOT` must name the folder that holds `ihp-sg13g2`, because `make test`
 reads the SG13G2 SRAM models for the RAM wrapper test. Verilator's C++
 objects are cached by ccache in `build/ccache`, and `make OBJCACHE=` builds
-without it. On this machine's eight cores, with up to eight layouts
-running beside it, `.ci/run` passed in 31 minutes on a clean clone with an
-empty HOME (lint, test with 54 top-level runs, elab, coverage, 21 formal
-tasks and 37 mutant rows).
+without it. On this machine's eight cores, with three layouts running
+beside it, `.ci/run` passed in 31 minutes on a clean clone with an empty
+HOME (lint, test with 58 top-level runs, elab, coverage, 23 formal tasks and
+the two deliberate formal bugs, and 37 mutant rows).
 
 Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 `make esd-study`, `make esd-loss`, `make iter-study`, `make energy`,
@@ -262,7 +262,7 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   RTL instead of running that testbench on the netlist, because a Verilator
   build of the netlist did not finish its front end in 43 minutes.
 - `.ci/run` took 31 minutes against the aim of half an hour, measured with
-  layouts running on the same machine. The mutant rows, each of which
+  three layouts running on the same machine. The mutant rows, each of which
   rebuilds its unit testbench, and the coverage rebuild of the unit
   testbenches take most of it.
 - Two mutants are waived with reasons (`dv/mutants/waivers.tsv`). The
