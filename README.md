@@ -25,10 +25,11 @@ manager. Encode jobs share the ring and run beside the decoder.
 ## Release
 
 This is release 0.9, and the `VERSION` register reads 0x00000009. Release 1.0
-waits for the unit layouts. Of the nine units, `stn_enc`, `stn_sched` and
-`stn_llrmem` have passed `make pnr` on the final RTL, and `stn_siso` needs an RTL register on its
-access-count outputs before its layout can pass (see the known issues).
-Every feature is built, and no data corruption or hang is known.
+waits for the unit layouts. Of the nine units, only `stn_enc` has passed
+`make pnr` on the final RTL. `stn_siso` routed cleanly with setup slack to
+spare but fails on hold, slew and capacitance at its SRAM macro pins, and the
+other seven have no layout of the final RTL (see the known issues). Every
+feature is built, and no data corruption or hang is known.
 
 ## Features
 
@@ -139,9 +140,10 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | forward ACS loop slack at the slow corner, before layout | 8.91 ns | at least 0 | `make timing` |
 | worst setup slack of the block at the slow corner, before layout | 4.28 ns | at least 0 | `make timing` |
 | synthesized block: cells, flip-flops, SRAM macros, area | 372,861, 69,978, 96, 10.5 mm² | | `make synth` |
-| `stn_enc` layout: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations | 2.714 and 5.708 ns, 0.091 and 0.054 ns, 0, 0 | slack at least 0, none, none | `make pnr UNIT=stn_enc` |
-| `stn_sched` layout, the same figures | 3.904 and 5.327 ns, 0.459 and 0.190 ns, 0, 0 | slack at least 0, none, none | `make pnr UNIT=stn_sched` |
-| `stn_llrmem` layout, the same figures | 1.119 and 4.148 ns, 0.236 and 0.116 ns, 0, 0 (44 slew and 19 capacitance violations left) | slack at least 0, none, none | `make pnr UNIT=stn_llrmem` |
+| `stn_enc` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 3.056 and 5.275 ns, 0.109 and 0.046 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_enc` |
+| `stn_siso` layout on the final RTL, the same figures | 4.536 and 8.825 ns, -0.089 and -0.035 ns, 0, 0, 17 and 29 (fails) | slack at least 0, none | `make pnr UNIT=stn_siso` |
+| `stn_siso` add-compare-select loops after routing, forward and backward | 5.874 and 5.691 ns | at least 0 | `make pnr UNIT=stn_siso` |
+| port paths of every unit after the flow's synthesis, worst slack of any path between a port and a register | 5.42 ns (`stn_qpp`, input to register) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
 | netlist from X through reset, every control output known | pass | pass | `make gls` |
 | netlist replay of test `gls` from X (K = 40, a HARQ pair at K = 512, an encode job, a K = 512 job with the CRC stop and early state decision) against the model | pass, 3,742 bytes and 80 completion words | pass | `make gls` |
 
@@ -227,30 +229,37 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   class.
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
-- Only `stn_enc`, `stn_sched` and `stn_llrmem` have passed `make pnr
-  UNIT=<unit>` on the final RTL (`doc/implementation.rst`, section "Layout
-  results"). The other units have no sign-off figures: their runs, on a machine shared
-  with the other checks at up to nine layouts at a time, were stopped or had
-  not reached the corner report. `stn_dma` and `stn_stop` reached clock-tree
-  synthesis only.
-- `stn_siso` has had three runs without a result. The first stopped in the
-  repair after global routing on an OpenROAD fault (GRT-0183, heap underflow
-  in the 3D maze router), so the unit skips that repair
-  (`SKIP_INCREMENTAL_REPAIR`). The second left 7,710 Metal2 violations after
-  three detailed-router iterations. The third, with cell padding, ended
-  clock-tree synthesis with -0.01 ns of setup slack on the path from
-  `u_esd.stage_r` to the output `o_acc_metric_wr`, which the repair could not
-  close. That path needs a register on the access-count outputs of
-  `stn_siso` in the RTL, which is not made.
+- Only `stn_enc` has passed `make pnr UNIT=<unit>` on the final RTL
+  (`doc/implementation.rst`, section "Layout results"). `stn_sched` passed
+  on the RTL before the registered access strobes and the counter reset.
+  `stn_llrmem`, whose RTL is unchanged, routed earlier with 44 slew and 19
+  capacitance violations, which now fail it. Neither rerun finished. `stn_stop`, `stn_qpp`,
+  `stn_csr`, `stn_ratedm` and `stn_dma` have no sign-off figures. Every unit
+  passed the port-path check (`make pnr-ports`) on the final RTL.
+- The `stn_siso` layout of the final RTL (`make pnr UNIT=stn_siso`, 3 h 08
+  min with three threads) routed with no router violation and 4.536 ns of
+  setup slack at the slow corner, and the access-strobe path of the earlier
+  runs is gone. It fails on -0.089 ns of hold slack at the slow corner and
+  -0.035 ns at the fast one (data inputs of the state-metric macros), 17
+  maximum-slew violations at address and enable pins of the state-metric and
+  boundary-metric macros, and 29 maximum-capacitance violations at the read
+  data outputs of the state-metric macros. The unit skips the repair after
+  global routing (`SKIP_INCREMENTAL_REPAIR`, kept since an earlier run hit
+  OpenROAD's GRT-0183), so none of these is repaired on routed wires. A
+  second run with that repair back on was in global routing when the work
+  stopped. If the repair cannot clear them, the RTL fix is a register per
+  macro group on the state-metric read data and on the address and enables of
+  both RAMs, placed at the macros.
 - `stn_csr` stopped once in the antenna repair after global routing on the
   same GRT-0183 fault, so it repairs antennas after detailed routing only.
 - Before layout, 374 pins violate the maximum slew (`make timing`), all of
   them SRAM macro inputs: the bit masks of the word-1 macros of `stn_llrmem`,
   and address pins of the boundary-metric and state-metric macros of the
-  engines. `stn_enc` and `stn_sched` have none after routing, and
-  `stn_llrmem` still has 44 slew and 19 capacitance violations at its macro
-  inputs (`make pnr UNIT=stn_llrmem`). For `stn_siso` the figure after
-  routing is not known.
+  engines. `stn_enc` has none after routing. `stn_llrmem` and `stn_siso`
+  repair with a margin of 30% on slew and 20% on capacitance, and
+  `pnr_report.py` fails a unit with any violation left. `stn_siso` still has
+  17 slew and 29 capacitance violations after routing (above), and the
+  `stn_llrmem` run with the margins did not finish.
 - The netlist test runs early state decision at T = 60 from the first
   iteration, not at the firmware setting T = 80, S = 4, which decided no
   stage in 50 K = 512 channels that the CRC stop ends early. Its CRC job reads
