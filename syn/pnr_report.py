@@ -83,11 +83,21 @@ def main():
     print("| " + " | ".join(str(value) for value in row) + " |")
 
     slacks = [float(value) for value in setup + hold]
-    clean = min(slacks) >= 0 and corners["unrouted"] == 0 and drc == 0
+    faults = []
+    if min(slacks) < 0:
+        faults.append("negative slack")
+    if corners["unrouted"]:
+        faults.append(f"{corners['unrouted']} unrouted nets")
+    if drc:
+        faults.append(f"{drc} router violations")
+    if corners["slew"]:
+        faults.append(f"{corners['slew']} maximum-slew violations")
+    if corners["cap"]:
+        faults.append(f"{corners['cap']} maximum-capacitance violations")
     for name, values_loop in corners["loop"].items():
         print(f"{name} ACS loop setup slack at the slow corner: {values_loop[0]} ns")
-    print(f"{unit}: {'PASS' if clean else 'FAIL'}")
-    sys.exit(0 if clean else 1)
+    print(f"{unit}: {'FAIL, ' + ', '.join(faults) if faults else 'PASS'}")
+    sys.exit(1 if faults else 0)
 
 
 if __name__ == "__main__":
