@@ -13,7 +13,7 @@ SYN_LIST = $(shell awk '$$1 == "-f" { while ((getline line < $$2) > 0) print lin
 SYN_RTL_stn_top := $(call SYN_LIST,rtl/top/stn_top.f)
 SYN_RTL_stn_siso := rtl/pkg/stn_pkg.sv $(call SYN_LIST,rtl/prim/prim.f rtl/esd/esd.f rtl/siso/siso.f)
 
-.PHONY: synth timing-siso timing pnr syn-pdk
+.PHONY: synth timing-siso timing pnr pnr-ports syn-pdk
 
 syn-pdk:
 	@test -n "$(PDK_ROOT)" && test -d "$(PDK_ROOT)/ihp-sg13g2" || \
@@ -64,8 +64,33 @@ PNR_FLOW = cd $(PNR_BUILD)/$(1) && date > pnr_time.txt && \
 PNR_UNITS := stn_siso stn_llrmem stn_dma stn_stop stn_csr stn_ratedm stn_sched stn_qpp stn_enc
 UNIT ?= stn_siso
 
+PNR_CHECK = @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }; \
+	case " $(PNR_UNITS) " in *" $(UNIT) "*) ;; *) echo "UNIT must be one of $(PNR_UNITS)"; exit 1 ;; esac; \
+	mkdir -p $(PNR_BUILD)/$(UNIT)
+
 pnr: | syn-pdk
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }
-	@case " $(PNR_UNITS) " in *" $(UNIT) "*) ;; *) echo "UNIT must be one of $(PNR_UNITS)"; exit 1 ;; esac
-	@mkdir -p $(PNR_BUILD)/$(UNIT)
+	$(PNR_CHECK)
 	$(call PNR_FLOW,$(UNIT))
+
+# PORT PATHS
+# The flow's own synthesis of the unit, timed with the constraint file before
+# layout. A path between a port and a register with less setup slack than
+# PNR_PORT_MARGIN rarely survives routing, so the target fails on one. make
+# pnr in the same folder continues from this synthesis.
+PNR_PORT_MARGIN ?= 1.5
+PNR_PORTS_REPORT = $(PNR_BUILD)/$(UNIT)/reports/ihp-sg13g2/$(UNIT)/base/ports.txt
+
+pnr-ports: | syn-pdk
+	$(PNR_CHECK)
+	@rm -f $(PNR_PORTS_REPORT)
+	cd $(PNR_BUILD)/$(UNIT) && \
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$(UNIT) synth && \
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$(UNIT) \
+	  run RUN_SCRIPT=$(abspath syn/orfs/ports.tcl) RUN_LOG_NAME_STEM=ports STN_PORT_MARGIN=$(PNR_PORT_MARGIN) \
+	  > ports.log 2>&1 || { tail -20 $(PNR_BUILD)/$(UNIT)/ports.log; exit 1; }
+	@test -f $(PNR_PORTS_REPORT) || { echo "no port-path report, see $(PNR_BUILD)/$(UNIT)/ports.log"; exit 1; }
+	@cat $(PNR_PORTS_REPORT)
+	@awk '/ under .* ns: [0-9]+$$/ { total += $$NF; lines++ } \
+	  END { if (lines != 3) { print "pnr-ports: incomplete report"; exit 1 } \
+	        if (total > 0) { print "$(UNIT): " total " port paths under $(PNR_PORT_MARGIN) ns, FAIL"; exit 1 } \
+	        print "$(UNIT): no port path under $(PNR_PORT_MARGIN) ns" }' $(PNR_PORTS_REPORT)
