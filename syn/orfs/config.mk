@@ -83,5 +83,16 @@ ifeq ($(STN_TOP),stn_csr)
 export MAX_REPAIR_ANTENNAS_ITER_GRT =
 endif
 
+# SRAM macro inputs allow 0.595 ns of slew at the slow corner and 0.38 ns at
+# the fast one, against 2.5 ns for the cells. repair_design meets the limits on
+# estimated wires only, and the routed stn_llrmem still had 44 slew and 19
+# capacitance violations on macro input nets. The repair therefore aims 30% under
+# the slew limit and 20% under the capacitance limit in the two units whose
+# macro inputs failed.
+ifneq ($(filter $(STN_TOP),stn_llrmem stn_siso),)
+export SLEW_MARGIN = 30
+export CAP_MARGIN = 20
+endif
+
 # Decap cells break rule M1.b in the KLayout deck, so filler cells only
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
