@@ -4,12 +4,23 @@ set report $out/timing_$top.txt
 
 set lib_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 read_liberty $lib_dir/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-foreach lib [lsort [glob $lib_dir/sg13g2_sram/lib/*_bm_bist_slow_1p08V_125C.lib]] {
+foreach lib [lsort [glob $lib_dir/sg13g2_sram/lib/*_slow_1p08V_125C.lib]] {
   read_liberty $lib
 }
 
 read_verilog $out/$top.v
 link_design $top
+
+# A cell without a Liberty model becomes a black box whose pins are never timed, so it fails
+set black_boxes {}
+foreach cell [get_cells -hierarchical *] {
+  if {![get_property $cell is_hierarchical] && [get_property $cell liberty_cell] in {"" NULL}} {
+    lappend black_boxes "[get_full_name $cell] ([get_property $cell ref_name])"
+  }
+}
+if {[llength $black_boxes] > 0} {
+  error "[llength $black_boxes] cells without a Liberty model: [join [lrange $black_boxes 0 4] {, }]"
+}
 read_sdc syn/orfs/constraint.sdc
 
 # The ACS recursions are the loops that no pipeline stage can break
@@ -26,6 +37,37 @@ proc loop_slack {pattern} {
   set registers [loop_registers $pattern]
   set ends [find_timing_paths -path_delay max -from $registers -to $registers]
   return [sta::format_time [[lindex $ends 0] slack] 3]
+}
+
+# SLEW VIOLATIONS
+# The violators are read back from the report to name the net and driver of each pin, and a
+# line that does not parse fails the run rather than being left out
+proc net_driver {name} {
+  set net [get_nets $name]
+  set drivers [get_pins -quiet -of_objects $net -filter "direction == output"]
+  set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+  if {[llength $drivers] != 1} {
+    error "net $name has [llength $drivers] drivers"
+  }
+  set driver [lindex $drivers 0]
+  return [list [get_full_name $driver] [get_property [get_cells -of_objects $driver] ref_name] $loads]
+}
+
+sta::redirect_string_begin
+report_check_types -max_slew -violators
+set slew_report [string trimright [sta::redirect_string_end]]
+set slew_nets [dict create]
+set slew_pins 0
+foreach line [split $slew_report "\n"] {
+  if {[regexp {^(\S+)\s+[0-9.]+\s+[0-9.]+\s+-[0-9.]+ \(VIOLATED\)$} $line -> name]} {
+    dict incr slew_nets [get_full_name [get_nets -of_objects [get_pins $name]]]
+    incr slew_pins
+  } elseif {[string match "*VIOLATED*" $line]} {
+    error "unparsed slew report line: $line"
+  }
+}
+if {$slew_pins != [sta::max_slew_violation_count]} {
+  error "$slew_pins slew violators read from the report, [sta::max_slew_violation_count] counted"
 }
 
 sta::redirect_file_begin $report
@@ -60,7 +102,14 @@ foreach {title pattern} $loops {
 }
 sta::report_line ""
 sta::report_line "Max slew violations"
-report_check_types -max_slew -violators
+sta::report_line $slew_report
+sta::report_line ""
+sta::report_line "Drivers of the max slew violations, one line a net"
+sta::report_line [format "%-6s %-6s %-18s %s" pins loads cell "net (driver)"]
+foreach net [lsort [dict keys $slew_nets]] {
+  lassign [net_driver $net] driver cell loads
+  sta::report_line [format "%-6d %-6d %-18s %s" [dict get $slew_nets $net] $loads $cell "$net ($driver)"]
+}
 sta::redirect_file_end
 
 puts "worst setup slack of $top: [sta::format_time [sta::worst_slack_cmd max] 3] ns, see $report"

@@ -87,7 +87,9 @@ make -j8 lint test elab coverage formal mutants
   (`doc/coverage.rst`).
 - `formal` runs every SymbiYosys task (`formal-qpp`, `formal-dma`,
   `formal-esd`, `formal-order`, `formal-own`) and fails unless each reports
-  PASS (`doc/formal.rst`).
+  PASS. It also runs `formal-bugs`, which fails unless both deliberate test
+  bugs of `dv/formal/bugs.tsv` end in a failed proof with a trace
+  (`doc/formal.rst`).
 - `mutants` applies every row of the mutant table to a copy of the
   repository and runs the row's unit test against it. It fails unless every
   row is killed, proved equivalent with eqy, or one of at most two waived
@@ -101,17 +103,17 @@ because the mutant runner follows moved lines through the history.
 `PDK_ROOT` must name the folder that holds `ihp-sg13g2`, because `make test`
 reads the SG13G2 SRAM models for the RAM wrapper test. Verilator's C++
 objects are cached by ccache in `build/ccache`, and `make OBJCACHE=` builds
-without it. On this machine's eight cores, with up to eight layouts
-running beside it, `.ci/run` passed in 31 minutes on a clean clone with an
-empty HOME (lint, test with 54 top-level runs, elab, coverage, 21 formal
-tasks and 37 mutant rows).
+without it. On this machine's eight cores, with three layouts running
+beside it, `.ci/run` passed in 31 minutes on a clean clone with an empty
+HOME (lint, test with 58 top-level runs, elab, coverage, 23 formal tasks and
+the two deliberate formal bugs, and 37 mutant rows).
 
 Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 `make esd-study`, `make esd-loss`, `make iter-study`, `make energy`,
 `make fer-model`, `make synth`, `make timing`, `make timing-siso`,
 `make pnr UNIT=<unit>` (one unit a run, `doc/implementation.rst`) and
-`make gls` (the netlist tests, 12 to 36 minutes after `make synth`, which
-takes about 9 minutes, depending on the load of the machine).
+`make gls` (the netlist tests, about 19 minutes after `make synth`, which
+takes 7 to 15 minutes, depending on the load of the machine).
 
 ## Measured results
 
@@ -134,9 +136,9 @@ takes about 9 minutes, depending on the load of the machine).
 | decided-state memory accesses per bit at that point, T = 80, in the same order | block 0.005, 0.005, 0.628, 0.213 | | `make energy` |
 | line and branch coverage of the RTL | 100.0% and 100.0% | at least 90% | `make coverage` |
 | mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
-| forward ACS loop slack at the slow corner, before layout | 8.96 ns | at least 0 | `make timing` |
-| worst setup slack of the block at the slow corner, before layout | 4.25 ns | at least 0 | `make timing` |
-| synthesized block: cells, flip-flops, SRAM macros, area | 370,813, 69,974, 96, 10.5 mm² | | `make synth` |
+| forward ACS loop slack at the slow corner, before layout | 8.91 ns | at least 0 | `make timing` |
+| worst setup slack of the block at the slow corner, before layout | 4.28 ns | at least 0 | `make timing` |
+| synthesized block: cells, flip-flops, SRAM macros, area | 372,861, 69,978, 96, 10.5 mm² | | `make synth` |
 | `stn_enc` layout: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations | 2.714 and 5.708 ns, 0.091 and 0.054 ns, 0, 0 | slack at least 0, none, none | `make pnr UNIT=stn_enc` |
 | `stn_sched` layout, the same figures | 3.904 and 5.327 ns, 0.459 and 0.190 ns, 0, 0 | slack at least 0, none, none | `make pnr UNIT=stn_sched` |
 | `stn_llrmem` layout, the same figures | 1.119 and 4.148 ns, 0.236 and 0.116 ns, 0, 0 (44 slew and 19 capacitance violations left) | slack at least 0, none, none | `make pnr UNIT=stn_llrmem` |
@@ -203,10 +205,12 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   ring slots, and the ownership proof replaces the readers, CRC unit and
   packer of `stn_stop` by free models. Both take reset only in the first
   cycle, so these parts rest on simulation (`doc/formal.rst`).
-- `make formal-order` and `make formal-own` prove by k-induction with base
-  cases of 6 and 8 cycles, shorter than the first dispatch from reset, so a
-  fault there shows as an undecided induction step rather than as a trace
-  from reset. The target still fails on it.
+- `make formal-order` and `make formal-own` check their first 42 and 32
+  cycles from reset with a bounded `base` task, which reaches the first decode
+  job posted (cycle 39) and the first buffer released at the end of a read-out
+  (cycle 28). A fault that needs more cycles from reset shows only as an
+  undecided induction step of the prove tasks, with no trace. The target
+  still fails on it.
 - In simulation the progress of jobs is checked only by a 2^18-cycle watchdog
   (`stn_csr.a_head_progress`). The bounds of 58 and 232 cycles are formal
   results for the harness timing only.
@@ -240,9 +244,10 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   `stn_siso` in the RTL, which is not made.
 - `stn_csr` stopped once in the antenna repair after global routing on the
   same GRT-0183 fault, so it repairs antennas after detailed routing only.
-- Before layout, 393 pins violate the maximum slew (`make timing`), all of
-  them SRAM macro inputs in `stn_llrmem` and in the engines' boundary-metric
-  macros. `stn_enc` and `stn_sched` have none after routing, and
+- Before layout, 374 pins violate the maximum slew (`make timing`), all of
+  them SRAM macro inputs: the bit masks of the word-1 macros of `stn_llrmem`,
+  and address pins of the boundary-metric and state-metric macros of the
+  engines. `stn_enc` and `stn_sched` have none after routing, and
   `stn_llrmem` still has 44 slew and 19 capacitance violations at its macro
   inputs (`make pnr UNIT=stn_llrmem`). For `stn_siso` the figure after
   routing is not known.
@@ -253,16 +258,11 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 - The netlist replay (`make gls`) checks only what its jobs reach. AXI
   errors, K = 6,144, repeated circular-buffer walks and a reset in traffic
   are never run on the netlist.
-- Some counters that are loaded at the start of each job and read only while
-  it runs have no reset (`rows_left_r` and `remaining_r` of `stn_stop`,
-  `count1_r`, `count2_r` and `chunk_count_r` of `stn_enc`, `run_cycles_r` of
-  `stn_sched`). From X they became known in the netlist runs, but the rule
-  that control state is reset asks for a reset on them.
 - The netlist test replays the inputs that the class-based testbench gave the
   RTL instead of running that testbench on the netlist, because a Verilator
   build of the netlist did not finish its front end in 43 minutes.
 - `.ci/run` took 31 minutes against the aim of half an hour, measured with
-  layouts running on the same machine. The mutant rows, each of which
+  three layouts running on the same machine. The mutant rows, each of which
   rebuilds its unit testbench, and the coverage rebuild of the unit
   testbenches take most of it.
 - Two mutants are waived with reasons (`dv/mutants/waivers.tsv`). The
