@@ -33,6 +33,9 @@ Targets
    * - ``make timing-siso``
      - synthesis of ``stn_siso`` alone, then the same timing script
      - ``build/syn/timing_stn_siso.txt``, ``area_stn_siso.txt``
+   * - ``make pnr-ports UNIT=<unit>``
+     - the ORFS synthesis of one unit, then ``syn/orfs/ports.tcl``
+     - ``ports.txt`` in the reports folder of ``build/pnr/<unit>``
    * - ``make pnr UNIT=<unit>``
      - ORFS on one unit with its macros, then ``syn/pnr_report.py``
      - ``build/pnr/<unit>``, ``pnr_row.txt`` in it
@@ -137,7 +140,7 @@ the cells.
 Layout
 ------
 
-The block has about 371,000 cells, far past the 40,000 cells at which the
+The block has 372,861 cells, far past the 40,000 cells at which the
 specification lets the flow run unit by unit, so ``make pnr`` lays out one unit
 at a time. ``UNIT`` names the unit and ``NUM_CORES`` the threads of the flow.
 
@@ -191,7 +194,15 @@ settings that matter are:
   the 3D maze router of OpenROAD), so this unit keeps the repair after clock
   tree synthesis and is signed off after routing like the others. That repair
   aims 0.3 ns past zero (``SETUP_SLACK_MARGIN``) for this unit, to cover what
-  routing adds.
+  routing adds,
+* ``SLEW_MARGIN = 30`` and ``CAP_MARGIN = 20`` for ``stn_llrmem`` and
+  ``stn_siso``, the units whose SRAM macro inputs failed the slew limit before
+  layout. A macro input allows 0.595 ns of slew at the slow corner and 0.38 ns
+  at the fast one, against 2.5 ns for a cell input. ``repair_design`` meets
+  these limits on estimated wires, and the routed wires of the earlier
+  ``stn_llrmem`` layout still had 44 slew and 19 capacitance violations, so
+  the repair aims 30% under the slew limit and 20% under the capacitance
+  limit.
 
 Without padding, the detailed router started with thousands of Metal2 shorts
 and spacing faults at the pins of abutting cells (about one a net in
@@ -212,6 +223,20 @@ block Metal1 to Metal4, so horizontal Metal5 stripes across each macro pick up
 the straps and connect to the TopMetal1 stripes. ``VDDARRAY!`` is tied to
 ``VDD``.
 
+Port paths are checked before a unit is laid out, with ``make pnr-ports
+UNIT=<unit>``. It runs the flow's own synthesis of the unit in the unit's work
+folder, then ``syn/orfs/ports.tcl`` times that netlist at the slow corner with
+the constraint file and an ideal clock. The report (``ports.txt`` in the
+reports folder, with the full paths in ``ports_paths.txt``) gives the worst
+path from an input to a register, from a register to an output and from an
+input to an output, and every endpoint whose worst path of these kinds has
+less than 1.5 ns of setup slack (``PNR_PORT_MARGIN``). Macro pins count as
+register pins. After layout, the clock tree delay adds to every path from a
+register to an output, and the pins sit at the edge of the core, far from
+much of the logic. The target therefore fails on any such path, and also when
+the report cannot be made or is incomplete. A unit with a short port path gets an RTL fix before
+its layout. ``make pnr`` in the same folder continues from this synthesis.
+
 After the flow, ``syn/orfs/corners.tcl`` reads the routed design back with its
 extracted parasitics and writes ``corners.txt`` in the reports folder: the
 worst setup and hold slack at each corner, the slack of the two
@@ -221,7 +246,8 @@ capacitance violations. ``syn/pnr_report.py`` reads that file, the router's
 ``5_route_drc.rpt`` and the final metrics ``6_report.json`` and prints one
 row of the table below. It fails when a report or one of its lines is
 missing or a line cannot be parsed, and it fails ``make pnr`` when a slack is
-negative, a net is unrouted or a router violation is left. The row stays in
+negative, a net is unrouted, a router violation is left, or a pin is over its
+maximum slew or a net over its maximum capacitance. The row stays in
 ``pnr_row.txt`` and the start and end times in ``pnr_time.txt`` of the unit's
 work folder.
 
@@ -313,13 +339,72 @@ layout rows below give the violations left after routing.
 Layout results
 --------------
 
+The first table gives the worst setup slack in ns of each kind of port path,
+from ``make pnr-ports UNIT=<unit>`` on the current RTL, at the slow corner
+with an ideal clock. Every unit was checked before its layout started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - ``UNIT``
+     - Input to register
+     - Register to output
+     - Input to output
+     - Paths under 1.5 ns
+   * - ``stn_siso``
+     - 8.267
+     - 9.974
+     - none
+     - 0
+   * - ``stn_llrmem``
+     - 8.686
+     - 9.632
+     - 4.930
+     - 0
+   * - ``stn_dma``
+     - 6.938
+     - 8.761
+     - 3.274
+     - 0
+   * - ``stn_stop``
+     - 6.383
+     - 7.854
+     - 4.662
+     - 0
+   * - ``stn_csr``
+     - 7.866
+     - 10.228
+     - 5.126
+     - 0
+   * - ``stn_ratedm``
+     - 5.875
+     - 5.862
+     - 4.313
+     - 0
+   * - ``stn_sched``
+     - 5.840
+     - 7.286
+     - 4.771
+     - 0
+   * - ``stn_qpp``
+     - 5.424
+     - 10.640
+     - none
+     - 0
+   * - ``stn_enc``
+     - 8.929
+     - 6.481
+     - 5.361
+     - 0
+
 Each row below with figures is the output of ``syn/pnr_report.py`` at the end
-of ``make pnr UNIT=<unit>``, on the final RTL. Slack is in ns, at 15.625 ns
+of ``make pnr UNIT=<unit>``, on the current RTL. Slack is in ns, at 15.625 ns
 with the port delays of the constraint file, after routing with the
 extracted parasitics. Setup is the worst setup slack and hold the worst hold
 slack at each corner. The slew and capacitance columns count the pins over
 the library limits after routing. A unit without figures has not reached the
-corner report.
+corner report on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -334,21 +419,21 @@ corner report.
      - Utilization
      - Result
    * - ``stn_siso``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not signed off (see below)
-   * - ``stn_llrmem``
-     - 1.119, 4.148
-     - 0.236, 0.116
+     - 4.536, 8.825
+     - -0.089, -0.035
      - 0, 0
-     - 44, 19
-     - 10,340, 56
+     - 17, 29
+     - 34,228, 9
      - 36%
-     - pass, second run (40 um halo); slew and capacitance violations left
+     - fail, hold, slew and capacitance (see below)
+   * - ``stn_llrmem``
+     -
+     -
+     -
+     -
+     -
+     -
+     - no figures on the current RTL
    * - ``stn_dma``
      -
      -
@@ -356,7 +441,7 @@ corner report.
      -
      -
      -
-     - not signed off, stopped in placement
+     - no figures on the current RTL
    * - ``stn_stop``
      -
      -
@@ -364,7 +449,7 @@ corner report.
      -
      -
      -
-     - not signed off, stopped in placement
+     - no figures on the current RTL, run in detailed routing
    * - ``stn_csr``
      -
      -
@@ -372,7 +457,7 @@ corner report.
      -
      -
      -
-     - not signed off, third run in detailed routing
+     - no figures on the current RTL
    * - ``stn_ratedm``
      -
      -
@@ -380,15 +465,15 @@ corner report.
      -
      -
      -
-     - not signed off, second run in detailed routing
+     - no figures on the current RTL
    * - ``stn_sched``
-     - 3.904, 5.327
-     - 0.459, 0.190
-     - 0, 0
-     - 0, 0
-     - 27,330, 0
-     - 39%
-     - pass, run of the final RTL (the earlier run was stopped)
+     -
+     -
+     -
+     -
+     -
+     -
+     - no figures on the current RTL
    * - ``stn_qpp``
      -
      -
@@ -396,75 +481,56 @@ corner report.
      -
      -
      -
-     - not signed off, third run in detailed routing
+     - no figures on the current RTL
    * - ``stn_enc``
-     - 2.714, 5.708
-     - 0.091, 0.054
-     - 0, 0
-     - 0, 0
-     - 15,381, 3
-     - 37%
-     - pass, first run
+     -
+     -
+     -
+     -
+     -
+     -
+     - no figures on the current RTL, run in detailed routing
 
-``stn_enc`` passed on its first run, with no slew or capacitance violation
-left. It took 3 h 23 min with two threads on the loaded machine.
+``stn_siso`` is routed clean, with the add-compare-select loops at 5.874 ns
+(forward) and 5.691 ns (backward) of setup slack at the slow corner, but it
+fails sign-off on three counts:
 
-``stn_sched`` passed as well, after eight detailed-router iterations (16,360,
-7,591, 7,054, 894, 49, 1, 1, 0), in 4 h 38 min with two threads. ``stn_llrmem``
-passed on its second run, with the 40 um macro halo, in 2 h 44 min with two
-threads. Its first global route had overflowed. It leaves 44 maximum-slew and
-19 maximum-capacitance violations after routing, which ``pnr_report.py`` counts
-but does not fail on.
+* hold at three data inputs of the state-metric macros (``u_alpha_ram``,
+  ``A_DIN[15]`` and ``A_DIN[7]``), worst -0.089 ns at the slow corner and
+  -0.035 ns at the fast one, on paths of two cells from ``u_fwd.o_end_alpha``,
+* 17 slew violations at address, enable and data inputs of the state-metric
+  and boundary-metric macros, worst 1.03 ns against the 0.595 ns limit on
+  ``A_ADDR[0]`` of the three state-metric macros,
+* 29 capacitance violations at the read-data outputs (``B_DOUT``) of two
+  state-metric macros, up to 0.167 pF against the 0.064 pF limit of the macro
+  output, each a long wire to a single cell.
 
-No other unit has sign-off figures. What the runs of the units without
-figures reached:
+Every violating net is driven by a buffer of the repair after placement, sized
+on estimated wires. ``stn_siso`` skips the repair after global routing
+(``SKIP_INCREMENTAL_REPAIR``), so neither slew, capacitance nor hold is
+repaired again on routed wires, and the slew and capacitance margins of the
+placement repair were not enough. That repair was turned off against GRT-0183
+in a run without cell padding, and the padded unit may no longer hit the
+fault. If it does, the fix is in the RTL: a register at each state-metric
+macro group on its read data, and on the address and enables of both RAMs. The run took 2 h 53 min with three threads after the synthesis of
+``make pnr-ports``. The detailed router needed eight iterations (18,240,
+6,029, 4,625, 269, 3, 1, 1, 0), then three rounds of antenna repair (44, 4 and
+1 nets) that each left no violation.
 
-* ``stn_siso``. The first run stopped in the repair after global routing on
-  GRT-0183. The second, without that repair, left 20,520, 8,863 and 7,710
-  detailed-router violations after its first three iterations, most of them
-  Metal2 shorts and spacing faults at cell pins, and was stopped because each
-  iteration took 15 to 55 minutes. The third, with cell padding, reached -0.01
-  ns of setup slack after clock-tree synthesis on the path from
-  ``u_esd.stage_r`` through the early-state-decision logic to the output
-  ``o_acc_metric_wr``, with parasitics estimated from placement. The repair
-  could not close it, even when aiming 0.3 ns past zero, because the path has
-  about 25 cells and gets only the 70% of the period left by the output delay.
-  The path ends in the forward-metric write enable that the access counters
-  count, so the fix is in the RTL: a register on the access-count outputs of
-  ``stn_siso``. That run was stopped in global routing to free the machine for
-  the units closer to the end. Inside the block the same path ends at the
-  access counter of ``stn_sched_stats``, and ``make timing`` gives the whole
-  block 4.25 ns of setup slack before layout.
-* ``stn_qpp``. Its second run, with cell padding, cleared the detailed router
-  in eight iterations (20,033, 10,922, 9,888, 657, 14, 11, 11, 0) in 2 h with
-  two threads, and its flow was stopped in the second antenna repair. The third
-  run resumed from its global route. It was in its second detailed-router
-  iteration at the end of the work.
-* ``stn_csr``. The first run left 14,364 violations after the first
-  detailed-router iteration and was stopped for the padded second run, which
-  stopped in the antenna repair after global routing on the same GRT-0183 fault
-  as ``stn_siso``. The third run repairs antennas after detailed routing only.
-  It was in its first detailed-router iteration at the end of the work.
-* ``stn_ratedm``. The first run was stopped in global routing for the padded
-  second run. The second was in its first detailed-router iteration at the end
-  of the work.
-* ``stn_dma`` and ``stn_stop``. The first runs reached clock-tree synthesis
-  with 1.54 and 1.63 ns of estimated setup slack and were stopped in global
-  routing for padded runs, which were stopped in placement to free the machine
-  for the units closer to the end.
+The runs of ``stn_stop`` and ``stn_enc`` on the current RTL were in detailed
+routing at the end of the work, so these units have no figures. ``stn_llrmem``,
+``stn_sched``, ``stn_qpp``, ``stn_csr``, ``stn_ratedm`` and ``stn_dma`` have
+passed the port-path check but were not laid out on the current RTL. The
+settings of ``stn_llrmem`` therefore have no result yet on the slew and
+capacitance margins.
 
-Before layout, all 393 slew violations of ``make timing`` are SRAM macro inputs
-of ``stn_llrmem`` and of the boundary-metric macros of ``stn_siso``.
-``stn_enc`` and ``stn_sched`` have none after routing. ``stn_llrmem``, whose
-macros take the 288 bit-mask inputs, still has 44 slew and 19 capacitance
-violations after routing. For ``stn_siso`` the figure after routing is not
-known.
+Before layout, ``make timing`` finds 374 slew violations, all at SRAM macro
+inputs: 288 bit-mask inputs (``A_BM``) of ``stn_llrmem``, 80 address inputs of
+the boundary-metric macros and 6 of the state-metric macros of ``stn_siso``.
 
-The units were laid out on an 8-core machine with 24 GB, up to nine at a time
-with two or four threads each, beside the other checks, so the wall times are
-long. A layout process also shares the processor fairly with every other
-login session, whatever its nice value, so the layouts ran under a lower
-session nice value than the simulations.
+Layouts run at most three at a time with eight threads in all, at ``nice -n
+5``, on an 8-core machine with 24 GB that the simulations and proofs of the
+other checks share, so the wall times are long.
 
 Netlist tests
 -------------
