@@ -483,13 +483,20 @@ corner report on the current RTL.
      -
      - no figures on the current RTL
    * - ``stn_enc``
-     -
-     -
-     -
-     -
-     -
-     -
-     - no figures on the current RTL, run in detailed routing
+     - 3.056, 5.275
+     - 0.109, 0.046
+     - 0, 0
+     - 0, 0
+     - 15,319, 3
+     - 37%
+     - pass
+
+``stn_enc`` passes, with no slew or capacitance violation left, in 2 h 6 min
+with two threads after the synthesis of ``make pnr-ports``. It has no cell
+padding. The detailed router reached zero violations in 24 iterations
+(7,810, 3,064, 2,532, 220, then 25 for sixteen iterations, 4, 4, 3, 0). The
+antenna repair then fixed 10 nets, and the router cleared the 86 violations
+of the repaired routes in 23 more iterations.
 
 ``stn_siso`` is routed clean, with the add-compare-select loops at 5.874 ns
 (forward) and 5.691 ns (backward) of setup slack at the slow corner, but it
@@ -509,16 +516,17 @@ Every violating net is driven by a buffer of the repair after placement, sized
 on estimated wires. ``stn_siso`` skips the repair after global routing
 (``SKIP_INCREMENTAL_REPAIR``), so neither slew, capacitance nor hold is
 repaired again on routed wires, and the slew and capacitance margins of the
-placement repair were not enough. That repair was turned off against GRT-0183
-in a run without cell padding, and the padded unit may no longer hit the
-fault. If it does, the fix is in the RTL: a register at each state-metric
-macro group on its read data, and on the address and enables of both RAMs. The run took 2 h 53 min with three threads after the synthesis of
+placement repair were not enough. The next run of this unit drops
+``SKIP_INCREMENTAL_REPAIR``, which was set against GRT-0183 in a run without
+cell padding. If the fault returns, the fix is in the RTL: a register at each
+state-metric macro group on its read data, and on the address and enables of
+both RAMs. The run took 2 h 53 min with three threads after the synthesis of
 ``make pnr-ports``. The detailed router needed eight iterations (18,240,
 6,029, 4,625, 269, 3, 1, 1, 0), then three rounds of antenna repair (44, 4 and
 1 nets) that each left no violation.
 
-The runs of ``stn_stop`` and ``stn_enc`` on the current RTL were in detailed
-routing at the end of the work, so these units have no figures. ``stn_llrmem``,
+The run of ``stn_stop`` on the current RTL was in detailed routing at the end
+of the work, so this unit has no figures. ``stn_llrmem``,
 ``stn_sched``, ``stn_qpp``, ``stn_csr``, ``stn_ratedm`` and ``stn_dma`` have
 passed the port-path check but were not laid out on the current RTL. The
 settings of ``stn_llrmem`` therefore have no result yet on the slew and
