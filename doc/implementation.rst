@@ -425,7 +425,7 @@ corner report on the current RTL.
      - 17, 29
      - 34,228, 9
      - 36%
-     - fail, hold, slew and capacitance (see below)
+     - fail, hold, slew and capacitance, two runs (see below)
    * - ``stn_llrmem``
      -
      -
@@ -516,11 +516,12 @@ Every violating net is driven by a buffer of the repair after placement, sized
 on estimated wires. ``stn_siso`` skips the repair after global routing
 (``SKIP_INCREMENTAL_REPAIR``), so neither slew, capacitance nor hold is
 repaired again on routed wires, and the slew and capacitance margins of the
-placement repair were not enough. The next run of this unit drops
-``SKIP_INCREMENTAL_REPAIR``, which was set against GRT-0183 in a run without
-cell padding. If the fault returns, the fix is in the RTL: a register at each
-state-metric macro group on its read data, and on the address and enables of
-both RAMs. The run took 2 h 53 min with three threads after the synthesis of
+placement repair were not enough. A second run from the same clock tree, with
+the repair after global routing turned back on, stopped inside that repair
+with GRT-0183 (heap underflow in the 3D maze router), the fault for which it
+was turned off. The fix is therefore in the RTL: a register at each
+state-metric macro group on its read data, and on the address, enable and
+data inputs of both RAMs, so that every macro pin is driven over a short wire. The first run took 2 h 53 min with three threads after the synthesis of
 ``make pnr-ports``. The detailed router needed eight iterations (18,240,
 6,029, 4,625, 269, 3, 1, 1, 0), then three rounds of antenna repair (44, 4 and
 1 nets) that each left no violation.
