@@ -433,7 +433,7 @@ corner report on the current RTL.
      -
      -
      -
-     - no figures on the current RTL
+     - no figures on the current RTL, run in global routing
    * - ``stn_dma``
      -
      -
@@ -526,12 +526,13 @@ data inputs of both RAMs, so that every macro pin is driven over a short wire. T
 6,029, 4,625, 269, 3, 1, 1, 0), then three rounds of antenna repair (44, 4 and
 1 nets) that each left no violation.
 
-The run of ``stn_stop`` on the current RTL was in detailed routing at the end
-of the work, so this unit has no figures. ``stn_llrmem``,
-``stn_sched``, ``stn_qpp``, ``stn_csr``, ``stn_ratedm`` and ``stn_dma`` have
-passed the port-path check but were not laid out on the current RTL. The
-settings of ``stn_llrmem`` therefore have no result yet on the slew and
-capacitance margins.
+Two runs on the current RTL had not ended with the work, so their units have
+no figures. ``stn_stop`` had cleared the detailed router in six iterations
+(37,183, 10,248, 8,226, 218, 4, 0) and was routing again after the antenna
+repair of 96 nets. ``stn_llrmem`` was in global routing, so the slew and
+capacitance margins have no routed result yet. ``stn_sched``, ``stn_qpp``,
+``stn_csr``, ``stn_ratedm`` and ``stn_dma`` have passed the port-path check
+but were not laid out on the current RTL.
 
 Before layout, ``make timing`` finds 374 slew violations, all at SRAM macro
 inputs: 288 bit-mask inputs (``A_BM``) of ``stn_llrmem``, 80 address inputs of
