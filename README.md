@@ -27,8 +27,9 @@ manager. Encode jobs share the ring and run beside the decoder.
 This is release 0.9, and the `VERSION` register reads 0x00000009. Release 1.0
 waits for the unit layouts. Of the nine units, only `stn_enc` has passed
 `make pnr` on the final RTL. `stn_siso` routed cleanly with setup slack to
-spare but fails on hold, slew and capacitance at its SRAM macro pins, and the
-other seven have no layout of the final RTL (see the known issues). Every
+spare but fails on hold, slew and capacitance at its SRAM macro pins in two
+attempts, and the other seven have no finished layout of the final RTL (see
+the known issues). Every
 feature is built, and no data corruption or hang is known.
 
 ## Features
@@ -230,12 +231,17 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
 - Only `stn_enc` has passed `make pnr UNIT=<unit>` on the final RTL
-  (`doc/implementation.rst`, section "Layout results"). `stn_sched` passed
-  on the RTL before the registered access strobes and the counter reset.
+  (`doc/implementation.rst`, section "Layout results"). `stn_stop` cleared
+  the detailed router (37,183 violations to none in six iterations) and was
+  routing again after its antenna repair when the work stopped.
   `stn_llrmem`, whose RTL is unchanged, routed earlier with 44 slew and 19
-  capacitance violations, which now fail it. Neither rerun finished. `stn_stop`, `stn_qpp`,
-  `stn_csr`, `stn_ratedm` and `stn_dma` have no sign-off figures. Every unit
-  passed the port-path check (`make pnr-ports`) on the final RTL.
+  capacitance violations, which now fail it, and its run with the repair
+  margins was in global routing. `stn_sched` passed only on the RTL before
+  the registered access strobes and the counter reset. `stn_sched`,
+  `stn_qpp`, `stn_csr`, `stn_ratedm` and `stn_dma` were not laid out on the
+  final RTL, because at most three layouts ran at a time and none ended early
+  enough to start another. Every unit passed the port-path check (`make
+  pnr-ports`) on the final RTL.
 - The `stn_siso` layout of the final RTL (`make pnr UNIT=stn_siso`, 3 h 08
   min with three threads) routed with no router violation and 4.536 ns of
   setup slack at the slow corner, and the access-strobe path of the earlier
@@ -246,10 +252,11 @@ accuracy method in `doc/accuracy.rst`, and the mutant table in
   data outputs of the state-metric macros. The unit skips the repair after
   global routing (`SKIP_INCREMENTAL_REPAIR`, kept since an earlier run hit
   OpenROAD's GRT-0183), so none of these is repaired on routed wires. A
-  second run with that repair back on was in global routing when the work
-  stopped. If the repair cannot clear them, the RTL fix is a register per
-  macro group on the state-metric read data and on the address and enables of
-  both RAMs, placed at the macros.
+  second run from the same clock tree with that repair back on stopped in it
+  on GRT-0183 again. After these two attempts the unit is listed with the
+  figures of the first. The fix left is in the RTL: a register per macro
+  group on the state-metric read data and on the address, enable and data
+  inputs of both RAMs, placed at the macros.
 - `stn_csr` stopped once in the antenna repair after global routing on the
   same GRT-0183 fault, so it repairs antennas after detailed routing only.
 - Before layout, 374 pins violate the maximum slew (`make timing`), all of
