@@ -31,19 +31,28 @@ file                         contents
                              and energy tests
 ``stn_tb_cover_tests.svh``   directed tests of bus, queue and reset cover
                              points
+``stn_tb_gls_tests.svh``     the netlist test ``gls`` and its recording for
+                             the replay on the netlist
 ``stn_tb_edge_tests.svh``    access counters at job edges
 ``stn_tb_spec_tests.svh``    register, ring and interrupt rules where
                              requests meet, CYCLES against the ports
+``stn_tb_limit_tests.svh``   the data path at the limits of the
+                             specification (``lim_*``)
+``stn_tb_reset_tests.svh``   resets in every phase of a job, at random and
+                             against the host port (``reset_phases``,
+                             ``reset_random``, ``reset_host``)
 ``stn_tb_host_tests.svh``    register map, AXI4-Lite order and backpressure,
                              host writes in the posting cycle, completion
                              reads under load
-``stn_tb_limit_tests.svh``   the data path at the limits of the
-                             specification (``lim_*``)
-``stn_tb_gls_tests.svh``     the netlist test ``gls`` and its recording for
-                             the replay on the netlist
 ``stn_tb_report.svh``        cover-point counts, verdict and case lines
 ``stn_tb_pkg.sv``            package that includes the classes above
 ============================ ==================================================
+
+The test classes form one chain of subclasses in the order of the table, from
+``stn_tb_tests`` to ``stn_tb_host_tests``, and ``stn_tb_top`` builds the last
+one. The ``run`` task of each class starts the tests it defines and passes any
+other name to its parent, so a new class of tests goes on top of the chain. The
+base class fails a name that no class knows.
 
 The memory model is a sparse memory of 64-bit words. Each cycle it draws
 AWREADY, WREADY and ARREADY at random, returns read bursts after a random

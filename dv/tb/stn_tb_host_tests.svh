@@ -1,5 +1,5 @@
 // TESTS OF THE HOST PORT, THE RING AND THE INTERRUPT
-class stn_tb_host_tests extends stn_tb_spec_tests;
+class stn_tb_host_tests extends stn_tb_reset_tests;
   // Register map typed from the interface note, not taken from the package
   localparam bit [11:0] MAP_ID = 12'h000;
   localparam bit [11:0] MAP_VERSION = 12'h004;
@@ -17,7 +17,6 @@ class stn_tb_host_tests extends stn_tb_spec_tests;
   localparam bit [11:0] MAP_CMPL = 12'h800;
   localparam bit [31:0] ID_VALUE = 32'h5354_4E44;
   localparam bit [31:0] VERSION_VALUE = 32'h0000_0009;
-  localparam int        ABORT = stn_tb_axil_host::RESP_ABORT;
 
   // Spare bits of descriptor words 0 to 6
   localparam bit [31:0] DESC_SPARE[7] = '{32'h20E0_0080, 32'hE000_E000, 32'hFC00_FC00,
@@ -379,7 +378,7 @@ class stn_tb_host_tests extends stn_tb_spec_tests;
   endtask
 
   // Short decode job
-  function stn_tb_job short_job(bit irq);
+  function stn_tb_job short_decode(bit irq);
     stn_tb_job j = env.gen.make(K_MIN);
     j.d.iter_limit = ITER_W'(env.range(1, 2));
     j.d.sb_write = 1'b0;
@@ -864,14 +863,14 @@ class stn_tb_host_tests extends stn_tb_spec_tests;
     bit [4:0]     target;
     bit           pending;
 
-    a = short_job(1'b1);
+    a = short_decode(1'b1);
     a.what = "A, posted and read";
     env.submit(a, 1'b1);
     wait_posted(1, 200000);
     consume_next(1'b0);
     env.cycles(3);
     if (!env.vif.irq) stn_tb_report::fail(a.num, "o_irq with A pending", "1", "0");
-    b = short_job(b_irq);
+    b = short_decode(b_irq);
     b.what = "B, posting around the CQ_CI write";
     env.submit(b, 1'b1);
     wait_axi_aw(STREAM_DEC_WR, 200000, trigger);
@@ -921,7 +920,7 @@ class stn_tb_host_tests extends stn_tb_spec_tests;
     write_times_t wt;
     int           entry = env.range(0, 31);
     bit [31:0]    value = 32'((env.perm[entry] + 1) % 32);
-    b = short_job(1'b0);
+    b = short_decode(1'b0);
     b.what = "only job, posting around a PERM write";
     env.submit(b, 1'b1);
     wait_axi_aw(STREAM_DEC_WR, 200000, trigger);
@@ -952,7 +951,7 @@ class stn_tb_host_tests extends stn_tb_spec_tests;
     write_times_t wt;
     env.host.write_ok(MAP_IRQ_ENABLE, 32'(!value));
     env.irq_enabled = !value;
-    b = short_job(1'b1);
+    b = short_decode(1'b1);
     b.what = "only interrupting job, posting around an IRQ_ENABLE write";
     env.submit(b, 1'b1);
     wait_axi_aw(STREAM_DEC_WR, 200000, trigger);
@@ -1084,7 +1083,7 @@ class stn_tb_host_tests extends stn_tb_spec_tests;
         longint       last_low;
         write_times_t wt;
         env.set_irq_enable(1'b1);
-        b = short_job(1'b1);
+        b = short_decode(1'b1);
         env.submit(b, 1'b1);
         wait_axi_aw(STREAM_DEC_WR, 200000, trigger);
         irq_first_rise(1000, rise);
@@ -1153,7 +1152,7 @@ class stn_tb_host_tests extends stn_tb_spec_tests;
     bit [31:0]    pi_after;
     h = variant < 3 ? halting_param(variant) : halting_sb_error();
     h.d.irq = 1'b1;
-    v = short_job(1'b0);
+    v = short_decode(1'b0);
     v.what = "held behind the halting job";
     env.submit(h, 1'b0);
     env.submit(v, 1'b0);
@@ -1250,7 +1249,7 @@ class stn_tb_host_tests extends stn_tb_spec_tests;
     env.set_irq_enable(1'b1);
 
     // write delay on CQ_CI
-    a = short_job(1'b1);
+    a = short_decode(1'b1);
     env.submit(a, 1'b1);
     wait_posted(1, 200000);
     consume_next(1'b0);
@@ -1427,7 +1426,7 @@ class stn_tb_host_tests extends stn_tb_spec_tests;
         while ((made < jobs || env.consumed < env.submitted) && env.vif.cycle < deadline) begin
           bit [31:0] pi;
           while (made < jobs && env.submitted - env.released < RING_SLOTS) begin
-            stn_tb_job j = env.gen.chance(85) ? short_job(env.gen.chance(50))
+            stn_tb_job j = env.gen.chance(85) ? short_decode(env.gen.chance(50))
                          : valid_job(env.gen.pick_k(10));
             env.submit(j, env.gen.chance(50));
             made++;

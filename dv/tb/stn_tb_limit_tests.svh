@@ -26,10 +26,23 @@ class stn_tb_limit_tests extends stn_tb_spec_tests;
     super.new(env, jobs, latency_file);
   endfunction
 
+  // The walk-order watch runs beside the limit tests only
   virtual task run(string name);
-    fork
-      watch_walks();
-    join_none
+    case (name)
+      "lim_walks", "lim_walks_max", "lim_short", "lim_geometry", "lim_harq_retry", "lim_iter_stop",
+      "lim_esd_edges", "lim_enc_mix", "lim_perm_switch", "lim_corners": begin
+        fork
+          watch_walks();
+        join_none
+        run_limit(name);
+        check_walk_order();
+        tally();
+      end
+      default: super.run(name);
+    endcase
+  endtask
+
+  task run_limit(string name);
     case (name)
       "lim_walks": lim_walks();
       "lim_walks_max": lim_walks_max();
@@ -41,10 +54,7 @@ class stn_tb_limit_tests extends stn_tb_spec_tests;
       "lim_enc_mix": lim_enc_mix();
       "lim_perm_switch": lim_perm_switch();
       "lim_corners": lim_corners();
-      default: stn_tb_report::fail(-1, "+TEST", "a known test", name);
     endcase
-    check_walk_order();
-    tally();
   endtask
 
   // HELPERS

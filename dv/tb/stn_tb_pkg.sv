@@ -16,8 +16,8 @@ package stn_tb_pkg;
   `include "stn_tb_gls_tests.svh"
   `include "stn_tb_edge_tests.svh"
   `include "stn_tb_spec_tests.svh"
+  `include "stn_tb_limit_tests.svh"
   `include "stn_tb_reset_tests.svh"
   `include "stn_tb_host_tests.svh"
-  `include "stn_tb_limit_tests.svh"
 
 endpackage

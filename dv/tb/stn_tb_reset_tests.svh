@@ -1,45 +1,34 @@
 // RESETS IN MID-TRAFFIC
-class stn_tb_reset_tests;
-  localparam int OKAY = stn_tb_axil_host::RESP_OKAY;
-  localparam int SLVERR = stn_tb_axil_host::RESP_SLVERR;
-  localparam int ABORT = stn_tb_axil_host::RESP_ABORT;
+class stn_tb_reset_tests extends stn_tb_limit_tests;
   localparam int IDS = 1 << AXI_ID_W;
   localparam int QUIET_CYCLES = 300;  // bus watched after a reset before new jobs
 
-  stn_tb_spec_tests      t;  // helpers of the other tests
-  stn_tb_env             env;
-  virtual stn_tb_axil_if vif;
-  int                    jobs;
-
   // STATE AT THE LAST RESET
-  int                    open_reads[IDS];  // read bursts with beats still to come
-  int                    open_writes[IDS];  // write bursts with an address or response to move
-  int                    reads_open;
-  int                    w_ahead;  // W beats taken ahead of their address
-  bit                    axil_r_held;  // AXI4-Lite RVALID waiting for RREADY
-  bit                    axil_b_held;
-  longint                reset_mem_cycle;  // memory-model cycle of the first cycle out of reset
-  int                    resets;
+  int     open_reads[IDS];  // read bursts with beats still to come
+  int     open_writes[IDS];  // write bursts with an address or response to move
+  int     reads_open;
+  int     w_ahead;  // W beats taken ahead of their address
+  bit     axil_r_held;  // AXI4-Lite RVALID waiting for RREADY
+  bit     axil_b_held;
+  longint reset_mem_cycle;  // memory-model cycle of the first cycle out of reset
+  int     resets;
 
   // HOST ACCESS OPEN AT A RESET
-  bit                    aw_taken;
-  bit                    w_taken;
-  bit                    b_seen;
-  bit                    r_seen;
+  bit     aw_taken;
+  bit     w_taken;
+  bit     b_seen;
+  bit     r_seen;
 
-  function new(stn_tb_tests base);
-    if (!$cast(t, base)) $fatal(1, "stn_tb_reset_tests: test object of the wrong class");
-    env = t.env;
-    vif = t.env.vif;
-    jobs = t.jobs;
+  function new(stn_tb_env env, int jobs, string latency_file);
+    super.new(env, jobs, latency_file);
   endfunction
 
-  task run(string name);
+  virtual task run(string name);
     case (name)
       "reset_phases": reset_phases();
       "reset_random": reset_random();
       "reset_host": reset_host();
-      default: stn_tb_report::fail(-1, "+TEST", "a reset test", name);
+      default: super.run(name);
     endcase
   endtask
 
@@ -50,14 +39,14 @@ class stn_tb_reset_tests;
     fork
       env.reset_dut(hold_cycles);
       begin
-        @(posedge vif.i_clk);
-        @(negedge vif.i_clk);
+        @(posedge env.vif.i_clk);
+        @(negedge env.vif.i_clk);
         snapshot();
       end
     join
     reset_mem_cycle = env.mem.cycle;
     resets++;
-    $display("RESET %0d at cycle %0d for %0d cycles, %s: %s", resets, vif.cycle, hold_cycles,
+    $display("RESET %0d at cycle %0d for %0d cycles, %s: %s", resets, env.vif.cycle, hold_cycles,
              what, describe_snapshot());
     cover_snapshot();
     fork
@@ -72,7 +61,7 @@ class stn_tb_reset_tests;
   // The interface note has RREADY high while the block is out of reset, and the protocol
   // checker holds it from the second cycle on. What the first cycle shows is counted only.
   task first_cycle_rready();
-    @(posedge vif.i_clk);
+    @(posedge env.vif.i_clk);
     stn_tb_cover::hit(env.mem.vif.rready ? "reset_rready_first_cycle_high"
                                          : "reset_rready_first_cycle_low");
   endtask
@@ -138,10 +127,6 @@ class stn_tb_reset_tests;
     return count;
   endfunction
 
-  function bit [11:0] desc_addr(int slot, int word);
-    return REG_DESC_BASE + 12'(64 * slot + 4 * word);
-  endfunction
-
   // RESET STATE
   // Every register of the table against its reset value. Only the fields the table names
   // are compared, because it gives no value for the other bits.
@@ -166,7 +151,7 @@ class stn_tb_reset_tests;
       env.host.read_expect(REG_PERM_BASE + 12'(4 * i), 32'(expected), 32'h1F,
                            $sformatf("PERM[%0d] after %s", i, what));
     end
-    if (vif.irq) stn_tb_report::fail(-1, {"o_irq after ", what}, "0", "1");
+    if (env.vif.irq) stn_tb_report::fail(-1, {"o_irq after ", what}, "0", "1");
   endtask
 
   // An empty ring gives every slot to the host, and the indices refuse what they must
@@ -205,31 +190,33 @@ class stn_tb_reset_tests;
     int kind = chosen >= 0 ? chosen : env.range(0, allow_job ? 3 : 2);
     case (kind)
       0: begin
-        t.first_cycle_access(REG_IRQ_ENABLE, 32'h1, REG_RING_PI, 32'h0, what);
+        first_cycle_access(REG_IRQ_ENABLE, 32'h1, REG_RING_PI, 32'h0, what);
         env.irq_enabled = 1'b1;
         env.cycles(4);
-        if (vif.irq) stn_tb_report::fail(-1, {"o_irq with IRQ_ENABLE set after ", what}, "0", "1");
+        if (env.vif.irq) begin
+          stn_tb_report::fail(-1, {"o_irq with IRQ_ENABLE set after ", what}, "0", "1");
+        end
         check_registers(what, 1'b1);
         env.set_irq_enable(1'b0);
       end
       1: begin
         int index = env.range(0, 31);
         int value = (stn_tb_jobgen::STANDARD_PERM[index] + env.range(1, 31)) % 32;
-        t.first_cycle_access(REG_PERM_BASE + 12'(4 * index), 32'(value), REG_ID, BLOCK_ID, what);
+        first_cycle_access(REG_PERM_BASE + 12'(4 * index), 32'(value), REG_ID, BLOCK_ID, what);
         check_registers(what, 1'b0, index, value);
         env.host.write_ok(REG_PERM_BASE + 12'(4 * index), 32'(stn_tb_jobgen::STANDARD_PERM[index]));
       end
       2: begin
         int        slot = env.range(0, RING_SLOTS - 1);
         bit [31:0] value = env.rng.next32();
-        t.first_cycle_access(desc_addr(slot, DESC_TAG), value, REG_CQ_PI, 32'h0, what);
+        first_cycle_access(desc_addr(slot, DESC_TAG), value, REG_CQ_PI, 32'h0, what);
         env.host.read_expect(desc_addr(slot, DESC_TAG), value, '1,
                              {"descriptor word written in the first cycle after ", what});
         check_registers(what);
         check_ring_empty(what);
       end
       default: begin
-        stn_tb_job j = t.valid_job(env.gen.pick_k(0));
+        stn_tb_job j = valid_job(env.gen.pick_k(0));
         j.what = {"first job after ", what};
         env.submit(j, 1'b1, 1'b1);
         stn_tb_cover::hit("reset_first_cycle_descriptor");
@@ -245,45 +232,45 @@ class stn_tb_reset_tests;
     aw_taken = 1'b0;
     w_taken = 1'b0;
     b_seen = 1'b0;
-    vif.awaddr <= addr;
-    vif.awprot <= '0;
-    vif.wdata <= data;
-    vif.wstrb <= 4'hF;
-    vif.awvalid <= send_aw;
-    vif.wvalid <= send_w;
-    vif.bready <= 1'b0;
+    env.vif.awaddr <= addr;
+    env.vif.awprot <= '0;
+    env.vif.wdata <= data;
+    env.vif.wstrb <= 4'hF;
+    env.vif.awvalid <= send_aw;
+    env.vif.wvalid <= send_w;
+    env.vif.bready <= 1'b0;
     forever begin
-      @(posedge vif.i_clk);
-      if (!vif.rst_n) break;
-      if (vif.awvalid && vif.awready) begin
+      @(posedge env.vif.i_clk);
+      if (!env.vif.rst_n) break;
+      if (env.vif.awvalid && env.vif.awready) begin
         aw_taken = 1'b1;
-        vif.awvalid <= 1'b0;
+        env.vif.awvalid <= 1'b0;
       end
-      if (vif.wvalid && vif.wready) begin
+      if (env.vif.wvalid && env.vif.wready) begin
         w_taken = 1'b1;
-        vif.wvalid <= 1'b0;
+        env.vif.wvalid <= 1'b0;
       end
-      if (vif.bvalid) b_seen = 1'b1;
+      if (env.vif.bvalid) b_seen = 1'b1;
     end
-    vif.awvalid <= 1'b0;
-    vif.wvalid <= 1'b0;
+    env.vif.awvalid <= 1'b0;
+    env.vif.wvalid <= 1'b0;
     env.host.write_lock.put();
   endtask
 
   task read_until_reset(bit [11:0] addr);
     env.host.read_lock.get();
     r_seen = 1'b0;
-    vif.araddr <= addr;
-    vif.arprot <= '0;
-    vif.arvalid <= 1'b1;
-    vif.rready <= 1'b0;
+    env.vif.araddr <= addr;
+    env.vif.arprot <= '0;
+    env.vif.arvalid <= 1'b1;
+    env.vif.rready <= 1'b0;
     forever begin
-      @(posedge vif.i_clk);
-      if (!vif.rst_n) break;
-      if (vif.arvalid && vif.arready) vif.arvalid <= 1'b0;
-      if (vif.rvalid) r_seen = 1'b1;
+      @(posedge env.vif.i_clk);
+      if (!env.vif.rst_n) break;
+      if (env.vif.arvalid && env.vif.arready) env.vif.arvalid <= 1'b0;
+      if (env.vif.rvalid) r_seen = 1'b1;
     end
-    vif.arvalid <= 1'b0;
+    env.vif.arvalid <= 1'b0;
     env.host.read_lock.put();
   endtask
 
@@ -301,49 +288,49 @@ class stn_tb_reset_tests;
     write_resp = ABORT;
     read_resp = ABORT;
     data = '0;
-    vif.awaddr <= write_addr;
-    vif.wdata <= write_data;
-    vif.wstrb <= 4'hF;
-    vif.araddr <= read_addr;
-    vif.awvalid <= 1'b1;
-    vif.wvalid <= 1'b1;
-    vif.arvalid <= 1'b1;
-    vif.bready <= 1'b1;
-    vif.rready <= 1'b1;
+    env.vif.awaddr <= write_addr;
+    env.vif.wdata <= write_data;
+    env.vif.wstrb <= 4'hF;
+    env.vif.araddr <= read_addr;
+    env.vif.awvalid <= 1'b1;
+    env.vif.wvalid <= 1'b1;
+    env.vif.arvalid <= 1'b1;
+    env.vif.bready <= 1'b1;
+    env.vif.rready <= 1'b1;
     while (!(b_done && r_done)) begin
-      @(posedge vif.i_clk);
-      if (!vif.rst_n) continue;
-      if (vif.awvalid && vif.awready) aw_done = 1'b1;
-      if (vif.wvalid && vif.wready) w_done = 1'b1;
-      if (vif.arvalid && vif.arready) ar_done = 1'b1;
-      if (vif.bvalid && vif.bready) begin
+      @(posedge env.vif.i_clk);
+      if (!env.vif.rst_n) continue;
+      if (env.vif.awvalid && env.vif.awready) aw_done = 1'b1;
+      if (env.vif.wvalid && env.vif.wready) w_done = 1'b1;
+      if (env.vif.arvalid && env.vif.arready) ar_done = 1'b1;
+      if (env.vif.bvalid && env.vif.bready) begin
         b_done = 1'b1;
-        write_resp = int'(vif.bresp);
+        write_resp = int'(env.vif.bresp);
       end
-      if (vif.rvalid && vif.rready) begin
+      if (env.vif.rvalid && env.vif.rready) begin
         r_done = 1'b1;
-        read_resp = int'(vif.rresp);
-        data = vif.rdata;
+        read_resp = int'(env.vif.rresp);
+        data = env.vif.rdata;
       end
-      vif.awvalid <= !aw_done;
-      vif.wvalid <= !w_done;
-      vif.arvalid <= !ar_done;
-      vif.bready <= !b_done;
-      vif.rready <= !r_done;
+      env.vif.awvalid <= !aw_done;
+      env.vif.wvalid <= !w_done;
+      env.vif.arvalid <= !ar_done;
+      env.vif.bready <= !b_done;
+      env.vif.rready <= !r_done;
     end
-    vif.awvalid <= 1'b0;
-    vif.wvalid <= 1'b0;
-    vif.arvalid <= 1'b0;
-    vif.bready <= 1'b0;
-    vif.rready <= 1'b0;
+    env.vif.awvalid <= 1'b0;
+    env.vif.wvalid <= 1'b0;
+    env.vif.arvalid <= 1'b0;
+    env.vif.bready <= 1'b0;
+    env.vif.rready <= 1'b0;
     env.host.read_lock.put();
     env.host.write_lock.put();
   endtask
 
   // Waits for the response of an access left open, RVALID when read is set, else BVALID
   task wait_response(bit read, string what);
-    longint deadline = vif.cycle + 200;
-    while (!(read ? r_seen : b_seen) && vif.cycle < deadline) @(posedge vif.i_clk);
+    longint deadline = env.vif.cycle + 200;
+    while (!(read ? r_seen : b_seen) && env.vif.cycle < deadline) @(posedge env.vif.i_clk);
     if (!(read ? r_seen : b_seen)) begin
       stn_tb_report::fail(-1, {"test precondition: ", what}, "reached", "not reached");
     end
@@ -385,7 +372,7 @@ class stn_tb_reset_tests;
         reset_block(env.range(1, 3), "R held by RREADY");
       end
     join
-    t.first_cycle_access(REG_IRQ_ENABLE, 32'h0, REG_VERSION, BLOCK_VERSION, "a reset with R held");
+    first_cycle_access(REG_IRQ_ENABLE, 32'h0, REG_VERSION, BLOCK_VERSION, "a reset with R held");
     check_registers("a reset with R held");
 
     // A write answered and held by BREADY low
@@ -398,7 +385,7 @@ class stn_tb_reset_tests;
         reset_block(env.range(1, 3), "B held by BREADY");
       end
     join
-    t.first_cycle_access(REG_CQ_CI, 32'h0, REG_IRQ_ENABLE, 32'h0, "a reset with B held");
+    first_cycle_access(REG_CQ_CI, 32'h0, REG_IRQ_ENABLE, 32'h0, "a reset with B held");
     check_registers("a reset with B held");
 
     // A write and a read presented in the first reset cycle and held through a reset of up
@@ -406,7 +393,7 @@ class stn_tb_reset_tests;
     env.set_irq_enable(1'b1);
     fork
       begin
-        @(posedge vif.i_clk);
+        @(posedge env.vif.i_clk);
         access_across_reset(REG_PERM_BASE + 12'(4 * 20), 32'h7, REG_IRQ_ENABLE, write_resp,
                             read_resp, data);
       end
@@ -436,9 +423,9 @@ class stn_tb_reset_tests;
     check_ring_empty("two resets one cycle apart");
 
     // Jobs after all of it
-    for (int i = 0; i < jobs; i++) list.push_back(t.valid_job(env.gen.pick_k(5)));
-    t.submit_all(list);
-    t.finish_jobs(600000);
+    for (int i = 0; i < jobs; i++) list.push_back(valid_job(env.gen.pick_k(5)));
+    submit_all(list);
+    finish_jobs(600000);
   endtask
 
   // RESET IN EACH PHASE OF A JOB
@@ -448,10 +435,10 @@ class stn_tb_reset_tests;
     stn_tb_job j = next;
     env.mem.cfg = new();
     first_access(what, allow_job);
-    t.quiet_host();
+    quiet_host();
     env.consumer_paused = 1'b0;
     if (j == null) begin
-      j = t.valid_job(env.gen.pick_k(10));
+      j = valid_job(env.gen.pick_k(10));
       j.what = {"fresh job after ", what};
     end
     env.submit(j, 1'b1);
@@ -501,16 +488,17 @@ class stn_tb_reset_tests;
   endfunction
 
   task wait_until_open(int id, bit is_read, int max_cycles);
-    longint deadline = vif.cycle + longint'(max_cycles);
-    while ((is_read ? env.mem.r_q[id].size() : writes_open(id)) == 0 && vif.cycle < deadline) begin
-      @(posedge vif.i_clk);
+    longint deadline = env.vif.cycle + longint'(max_cycles);
+    while ((is_read ? env.mem.r_q[id].size() : writes_open(id)) == 0
+           && env.vif.cycle < deadline) begin
+      @(posedge env.vif.i_clk);
     end
   endtask
 
   task phase_dispatch();
-    stn_tb_job j = t.valid_job(env.gen.pick_k(30));
+    stn_tb_job j = valid_job(env.gen.pick_k(30));
     j.what = "reset right after RING_PI";
-    t.quiet_host();
+    quiet_host();
     env.submit(j, 1'b1);
     env.cycles(env.range(0, 3));
     reset_block(env.range(1, 4), "right after the RING_PI write");
@@ -534,14 +522,16 @@ class stn_tb_reset_tests;
     env.mem.cfg.r_valid_pct = 100;
     env.mem.cfg.rd_lat_min = 150;
     env.mem.cfg.rd_lat_max = 450;
-    list.push_back(t.combining_job(K_MAX));
-    list.push_back(t.long_encode());
+    list.push_back(combining_job(K_MAX));
+    list.push_back(long_encode());
     if (env.gen.chance(50)) list.reverse();
-    t.quiet_host();
+    quiet_host();
     foreach (list[i]) env.submit(list[i], 1'b0);
     env.advance_pi();
-    deadline = vif.cycle + 400000;
-    while (env.mem.reads_open != READS_OUTSTANDING && vif.cycle < deadline) @(posedge vif.i_clk);
+    deadline = env.vif.cycle + 400000;
+    while (env.mem.reads_open != READS_OUTSTANDING && env.vif.cycle < deadline) begin
+      @(posedge env.vif.i_clk);
+    end
     reset_block(env.range(1, 4), "eight read bursts open");
     stn_tb_report::check_int(-1, "test precondition: read bursts open at the reset",
                              READS_OUTSTANDING, reads_open);
@@ -570,20 +560,20 @@ class stn_tb_reset_tests;
         env.mem.cfg.wr_lat_max = 120;
       end
       STREAM_DEC_WR: begin
-        j = t.valid_job(env.gen.chance(50) ? K_MAX : env.gen.pick_k(40));
+        j = valid_job(env.gen.chance(50) ? K_MAX : env.gen.pick_k(40));
         env.mem.cfg.set_write_backpressure();
       end
       STREAM_ENC_RD: begin
-        j = t.encode_job(env.gen.chance(50) ? K_MAX : env.gen.pick_k(50));
+        j = encode_job(env.gen.chance(50) ? K_MAX : env.gen.pick_k(50));
         env.mem.cfg.rd_lat_min = 40;
         env.mem.cfg.rd_lat_max = 120;
       end
       STREAM_ENC_WR: begin
-        j = t.encode_job(env.gen.pick_k(50));
+        j = encode_job(env.gen.pick_k(50));
         env.mem.cfg.set_write_backpressure();
       end
       default: begin
-        j = t.valid_job(env.gen.pick_k(50));
+        j = valid_job(env.gen.pick_k(50));
         env.mem.cfg.rd_lat_min = 40;
         env.mem.cfg.rd_lat_max = 120;
         env.mem.cfg.r_valid_pct = 30;
@@ -592,8 +582,8 @@ class stn_tb_reset_tests;
     j.what = {"reset with ", what};
     list.push_back(j);
     behind = env.range(0, 3);
-    for (int i = 0; i < behind; i++) list.push_back(t.valid_job(env.gen.pick_k(10)));
-    t.quiet_host();
+    for (int i = 0; i < behind; i++) list.push_back(valid_job(env.gen.pick_k(10)));
+    quiet_host();
     foreach (list[i]) env.submit(list[i], 1'b0);
     env.advance_pi();
     wait_until_open(id, is_read, 1000000);
@@ -612,15 +602,15 @@ class stn_tb_reset_tests;
     j.d.crc_stop = 1'b0;
     j.d.sign_count = '0;
     j.d.sb_write = 1'b0;
-    if (env.gen.chance(50)) t.set_esd(j, env.range(10, 60), 1);
+    if (env.gen.chance(50)) set_esd(j, env.range(10, 60), 1);
     j.what = "reset in the decode";
     env.prepare(j);
-    t.quiet_host();
+    quiet_host();
     env.submit(j, 1'b1);
-    deadline = vif.cycle + 400000;
+    deadline = env.vif.cycle + 400000;
     while (!(bursts_cover(STREAM_LLR_RD, 1'b1, j.d.llr_addr + 32'(int'(j.d.e) - 1))
-             && env.mem.reads_open == 0) && vif.cycle < deadline) begin
-      @(posedge vif.i_clk);
+             && env.mem.reads_open == 0) && env.vif.cycle < deadline) begin
+      @(posedge env.vif.i_clk);
     end
     env.cycles(env.range(100, 6000));
     reset_block(env.range(1, 4), "a decode");
@@ -643,7 +633,7 @@ class stn_tb_reset_tests;
     env.mem.cfg.b_valid_pct = 20;
     env.mem.cfg.wr_lat_min = 20;
     env.mem.cfg.wr_lat_max = 120;
-    t.quiet_host();
+    quiet_host();
     env.submit(j, 1'b1);
     wait_until_open(STREAM_SB_WR, 1'b0, 1000000);
     env.cycles(env.range(0, 2));
@@ -657,12 +647,12 @@ class stn_tb_reset_tests;
   // measured once, then the same kind of job is reset around that point
   task wait_output_done(stn_tb_job j, int max_cycles);
     bit [31:0] last = j.d.out_addr + 32'(j.out_bytes() - 1);
-    longint    deadline = vif.cycle + longint'(max_cycles);
+    longint    deadline = env.vif.cycle + longint'(max_cycles);
     while (!(bursts_cover(STREAM_DEC_WR, 1'b0, last) && writes_open(STREAM_DEC_WR) == 0)
-           && vif.cycle < deadline) begin
-      @(posedge vif.i_clk);
+           && env.vif.cycle < deadline) begin
+      @(posedge env.vif.i_clk);
     end
-    if (vif.cycle >= deadline) stn_tb_report::fail(j.num, "test precondition: output written",
+    if (env.vif.cycle >= deadline) stn_tb_report::fail(j.num, "test precondition: output written",
                                                    "within the wait", "not written");
   endtask
 
@@ -679,23 +669,25 @@ class stn_tb_reset_tests;
     int        latency = -1;
     int        offset;
     bit        posted;
-    t.quiet_host();
+    quiet_host();
     env.set_irq_enable(1'b1);
     j = posting_job();
     env.submit(j, 1'b1);
     wait_output_done(j, 400000);
-    for (int c = 0; c < 2000 && !vif.irq; c++) begin
-      @(posedge vif.i_clk);
+    for (int c = 0; c < 2000 && !env.vif.irq; c++) begin
+      @(posedge env.vif.i_clk);
       latency = c + 1;
     end
-    if (!vif.irq) stn_tb_report::fail(j.num, "o_irq after the output", "1 within 2000 cycles", "0");
+    if (!env.vif.irq) begin
+      stn_tb_report::fail(j.num, "o_irq after the output", "1 within 2000 cycles", "0");
+    end
     $display("POSTING o_irq %0d cycles after the last decoded-bit write response", latency);
     env.consumer_paused = 1'b0;
     env.drain(100000);
 
     // Reset from three cycles before that point to one after
     for (int round = 0; round < 5; round++) begin
-      t.quiet_host();
+      quiet_host();
       env.set_irq_enable(1'b1);
       j = posting_job();
       env.submit(j, 1'b1);
@@ -704,8 +696,8 @@ class stn_tb_reset_tests;
       if (offset < 0) offset = 0;
       posted = 1'b0;
       repeat (offset) begin
-        @(posedge vif.i_clk);
-        posted |= vif.irq;
+        @(posedge env.vif.i_clk);
+        posted |= env.vif.irq;
       end
       reset_block(env.range(1, 4), $sformatf("%0d cycles after the last output response", offset));
       stn_tb_cover::hit(posted ? "reset_after_posting" : "reset_before_posting");
@@ -726,9 +718,9 @@ class stn_tb_reset_tests;
     phase_stream(STREAM_ENC_RD, 1'b1, "encoder read bursts open");
     phase_stream(STREAM_ENC_WR, 1'b0, "encoder write bursts open");
     phase_posting();
-    for (int i = 0; i < jobs; i++) list.push_back(t.valid_job(env.gen.pick_k(10)));
-    t.submit_all(list);
-    t.finish_jobs(1000000);
+    for (int i = 0; i < jobs; i++) list.push_back(valid_job(env.gen.pick_k(10)));
+    submit_all(list);
+    finish_jobs(1000000);
   endtask
 
   // RANDOM RESETS
@@ -738,14 +730,14 @@ class stn_tb_reset_tests;
     stn_tb_job j;
     int        kind = short_first ? 0 : env.range(0, 10);
     int        k = env.gen.pick_k(short_first ? 0 : 25);
-    if (kind == 7 || kind == 8) return t.encode_job(k);
-    if (kind == 10) return t.halting_param(env.range(0, 2));
+    if (kind == 7 || kind == 8) return encode_job(k);
+    if (kind == 10) return halting_param(env.range(0, 2));
     j = env.gen.make(k);
     if (kind == 5 || kind == 6) begin
       j.d.harq = 1'b1;
       j.d.sb_write = env.gen.chance(70);
     end
-    if (kind == 9) t.set_esd(j, env.range(10, 80), env.range(1, 3));
+    if (kind == 9) set_esd(j, env.range(10, 80), env.range(1, 3));
     env.prepare(j);
     return j;
   endfunction
@@ -803,11 +795,11 @@ class stn_tb_reset_tests;
       count = full ? RING_SLOTS - 1 - (env.submitted - env.released) : env.range(1, RING_SLOTS - 1);
       for (int i = 0; i < count; i++) list.push_back(random_job(1'b0));
       env.consumer_paused = full;
-      t.submit_all(list);
+      submit_all(list);
 
       // The first job checked, then a reset anywhere in the rest
-      deadline = vif.cycle + 2000000;
-      while (!full && env.consumed == 0 && vif.cycle < deadline) @(posedge vif.i_clk);
+      deadline = env.vif.cycle + 2000000;
+      while (!full && env.consumed == 0 && env.vif.cycle < deadline) @(posedge env.vif.i_clk);
       if (!full && env.consumed == 0) begin
         stn_tb_report::fail(list[0].num, "first job of a round", "completed", "not completed");
       end
@@ -817,17 +809,17 @@ class stn_tb_reset_tests;
       timing = env.range(full ? 1 : 0, 2);
       if (timing == 0 && env.submitted > 2) begin
         count = env.range(1, env.submitted - 1);
-        while (env.consumed < count && vif.cycle < deadline) @(posedge vif.i_clk);
+        while (env.consumed < count && env.vif.cycle < deadline) @(posedge env.vif.i_clk);
         env.cycles(env.range(0, 3000));
       end else if (timing == 1) begin
         env.cycles(env.range(0, 2000));
-        for (int c = 0; c < 20000 && env.mem.idle(); c++) @(posedge vif.i_clk);
+        for (int c = 0; c < 20000 && env.mem.idle(); c++) @(posedge env.vif.i_clk);
       end else begin
         span = 0;
         for (int i = 1; i < list.size(); i++) span += job_cycles(list[i]);
         env.cycles(env.range(0, span / 3));
       end
-      t.quiet_host();
+      quiet_host();
       jobs_open = env.consumed != env.submitted;
       host_kind = env.range(0, 7);
       fork
@@ -847,7 +839,7 @@ class stn_tb_reset_tests;
     end
     list.delete();
     for (int i = 0; i < 4; i++) list.push_back(random_job(1'b0));
-    t.submit_all(list);
-    t.finish_jobs(3000000);
+    submit_all(list);
+    finish_jobs(3000000);
   endtask
 endclass

@@ -1,10 +1,8 @@
 // DIRECTED AND RANDOM TESTS
-typedef class stn_tb_reset_tests;
-typedef class stn_tb_limit_tests;
-
 class stn_tb_tests;
   localparam int OKAY = stn_tb_axil_host::RESP_OKAY;
   localparam int SLVERR = stn_tb_axil_host::RESP_SLVERR;
+  localparam int ABORT = stn_tb_axil_host::RESP_ABORT;
 
   stn_tb_env env;
   int        jobs;  // job count of the random parts
@@ -32,16 +30,6 @@ class stn_tb_tests;
       "ring_rules": ring_rules();
       "random": random_jobs();
       "latency": latency();
-      "reset_phases", "reset_random", "reset_host": begin
-        stn_tb_reset_tests reset_tests = new(this);
-        reset_tests.run(name);
-      end
-      // DATA-PATH LIMIT TESTS
-      "lim_walks", "lim_walks_max", "lim_short", "lim_geometry", "lim_harq_retry", "lim_iter_stop",
-      "lim_esd_edges", "lim_enc_mix", "lim_perm_switch", "lim_corners": begin
-        stn_tb_limit_tests limits = new(env, jobs, latency_file);
-        limits.run(name);
-      end
       default: stn_tb_report::fail(-1, "+TEST", "a known test", name);
     endcase
   endtask
