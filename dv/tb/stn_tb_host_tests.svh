@@ -987,6 +987,22 @@ class stn_tb_host_tests extends stn_tb_reset_tests;
     consume_next(1'b1);
   endtask
 
+  // Refused before some offset and taken from it on, over a sweep of three offsets either
+  // side of the posting
+  function void judge_sweep(int resps[int], int exact, string what);
+    foreach (resps[offset]) begin
+      if (resps.exists(offset - 1) && resps[offset - 1] == OKAY && resps[offset] != OKAY) begin
+        stn_tb_report::fail(-1, what, "refused, then taken",
+                            $sformatf("taken at offset %0d, refused at %0d", offset - 1, offset));
+      end
+    end
+    if (resps[exact - 3] == OKAY || resps[exact + 3] != OKAY) begin
+      stn_tb_report::fail(-1, what, "refused early and taken late",
+                          $sformatf("%0d at offset %0d, %0d at %0d", resps[exact - 3], exact - 3,
+                          resps[exact + 3], exact + 3));
+    end
+  endfunction
+
   task host_irq_clear();
     int     dips[int];
     int     resps[int];
@@ -1038,17 +1054,7 @@ class stn_tb_host_tests extends stn_tb_reset_tests;
         resps[offset] = resp;
         $display("CQ_CI past B at offset %0d: BRESP %0d", offset, resps[offset]);
       end
-      foreach (resps[offset]) begin
-        if (resps.exists(offset - 1) && resps[offset - 1] == OKAY && resps[offset] != OKAY) begin
-          stn_tb_report::fail(-1, "CQ_CI past a job being posted", "refused, then taken",
-                              $sformatf("taken at offset %0d, refused at %0d", offset - 1, offset));
-        end
-      end
-      if (resps[exact - 3] == OKAY || resps[exact + 3] != OKAY) begin
-        stn_tb_report::fail(-1, "CQ_CI past a job being posted", "refused early and taken late",
-                            $sformatf("%0d at offset %0d, %0d at %0d", resps[exact - 3], exact - 3,
-                            resps[exact + 3], exact + 3));
-      end
+      judge_sweep(resps, exact, "CQ_CI past a job being posted");
       stn_tb_cover::hit("host_cq_ci_meets_posting");
 
       // PERM at the end of busy
@@ -1058,17 +1064,7 @@ class stn_tb_host_tests extends stn_tb_reset_tests;
         resps[offset] = resp;
         $display("PERM at offset %0d: BRESP %0d", offset, resps[offset]);
       end
-      foreach (resps[offset]) begin
-        if (resps.exists(offset - 1) && resps[offset - 1] == OKAY && resps[offset] != OKAY) begin
-          stn_tb_report::fail(-1, "PERM around the last posting", "refused, then taken",
-                              $sformatf("taken at offset %0d, refused at %0d", offset - 1, offset));
-        end
-      end
-      if (resps[exact - 3] == OKAY || resps[exact + 3] != OKAY) begin
-        stn_tb_report::fail(-1, "PERM around the last posting", "refused early and taken late",
-                            $sformatf("%0d at offset %0d, %0d at %0d", resps[exact - 3], exact - 3,
-                            resps[exact + 3], exact + 3));
-      end
+      judge_sweep(resps, exact, "PERM around the last posting");
       stn_tb_cover::hit("host_perm_meets_posting");
 
       // IRQ_ENABLE, delays first

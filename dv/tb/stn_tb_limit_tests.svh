@@ -107,15 +107,20 @@ class stn_tb_limit_tests extends stn_tb_spec_tests;
     end
   endfunction
 
-  // A decode job of the given geometry, other fields as drawn. E beyond one walk takes
-  // SB_WRITE, because later walks read the soft-buffer output back.
-  function stn_tb_job shaped(int k, int f, int ncb, int e, int rv);
-    stn_tb_job j = env.gen.make(k);
+  // Filler, circular buffer, E and rv, on the loaded columns
+  function void set_geometry(stn_tb_job j, int f, int ncb, int e, int rv);
     j.perm = env.perm;
     j.d.f = K_W'(f);
     j.d.ncb = CB_W'(ncb);
     j.d.e = CB_W'(e);
     j.d.rv = 2'(rv);
+  endfunction
+
+  // A decode job of the given geometry, other fields as drawn. E beyond one walk takes
+  // SB_WRITE, because later walks read the soft-buffer output back.
+  function stn_tb_job shaped(int k, int f, int ncb, int e, int rv);
+    stn_tb_job j = env.gen.make(k);
+    set_geometry(j, f, ncb, e, rv);
     if (e > max_e(k, f, ncb)) j.d.sb_write = 1'b1;
     fit_crc(j);
     j.es_n0 = es_n0_for(j, env.range(0, 40) / 10.0);
@@ -716,11 +721,7 @@ class stn_tb_limit_tests extends stn_tb_spec_tests;
   // ENCODE AND DECODE JOBS INTERLEAVED IN THE RING
   function stn_tb_job enc_job(int k, int f, int ncb, int e, int rv);
     stn_tb_job j = encode_job(k);
-    j.perm = env.perm;
-    j.d.f = K_W'(f);
-    j.d.ncb = CB_W'(ncb);
-    j.d.e = CB_W'(e);
-    j.d.rv = 2'(rv);
+    set_geometry(j, f, ncb, e, rv);
     j.what = $sformatf("encode E=%0d", e);
     env.prepare_encode(j);
     if (e == 1) mark(j, "lim_enc_e_one");

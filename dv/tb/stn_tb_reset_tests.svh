@@ -518,10 +518,7 @@ class stn_tb_reset_tests extends stn_tb_limit_tests;
   task phase_reads_open8();
     stn_tb_job list[$];
     longint    deadline;
-    env.mem.cfg.ar_ready_pct = 100;
-    env.mem.cfg.r_valid_pct = 100;
-    env.mem.cfg.rd_lat_min = 150;
-    env.mem.cfg.rd_lat_max = 450;
+    slow_reads();
     list.push_back(combining_job(K_MAX));
     list.push_back(long_encode());
     if (env.gen.chance(50)) list.reverse();
@@ -555,9 +552,7 @@ class stn_tb_reset_tests extends stn_tb_limit_tests;
         j = env.gen.make(env.gen.pick_k(50));
         j.d.sb_write = 1'b1;
         env.prepare(j);
-        env.mem.cfg.b_valid_pct = 20;
-        env.mem.cfg.wr_lat_min = 20;
-        env.mem.cfg.wr_lat_max = 120;
+        slow_write_responses();
       end
       STREAM_DEC_WR: begin
         j = valid_job(env.gen.chance(50) ? K_MAX : env.gen.pick_k(40));
@@ -630,9 +625,7 @@ class stn_tb_reset_tests extends stn_tb_limit_tests;
     j.d.sb_write = 1'b1;
     j.what = "combining job cut in its write-back";
     env.prepare(j);
-    env.mem.cfg.b_valid_pct = 20;
-    env.mem.cfg.wr_lat_min = 20;
-    env.mem.cfg.wr_lat_max = 120;
+    slow_write_responses();
     quiet_host();
     env.submit(j, 1'b1);
     wait_until_open(STREAM_SB_WR, 1'b0, 1000000);
@@ -746,22 +739,28 @@ class stn_tb_reset_tests extends stn_tb_limit_tests;
     return 2000 + 5 * int'(j.d.k);
   endfunction
 
+  // Reads held long enough that every read slot fills
+  function void slow_reads();
+    env.mem.cfg.ar_ready_pct = 100;
+    env.mem.cfg.r_valid_pct = 100;
+    env.mem.cfg.rd_lat_min = 150;
+    env.mem.cfg.rd_lat_max = 450;
+  endfunction
+
+  // Write responses held back, so write bursts stay open
+  function void slow_write_responses();
+    env.mem.cfg.b_valid_pct = 20;
+    env.mem.cfg.wr_lat_min = 20;
+    env.mem.cfg.wr_lat_max = 120;
+  endfunction
+
   function void bus_profile(int profile);
     env.mem.cfg = new();
     case (profile)
       1: env.mem.cfg.set_write_backpressure();
-      2: begin
-        env.mem.cfg.ar_ready_pct = 100;
-        env.mem.cfg.r_valid_pct = 100;
-        env.mem.cfg.rd_lat_min = 150;
-        env.mem.cfg.rd_lat_max = 450;
-      end
+      2: slow_reads();
       3: env.mem.cfg.set_fast();
-      4: begin
-        env.mem.cfg.b_valid_pct = 20;
-        env.mem.cfg.wr_lat_min = 20;
-        env.mem.cfg.wr_lat_max = 120;
-      end
+      4: slow_write_responses();
       default: ;
     endcase
   endfunction

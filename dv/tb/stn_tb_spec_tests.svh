@@ -34,6 +34,16 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
     return REG_DESC_BASE + 12'(64 * (index % RING_SLOTS) + 4 * word);
   endfunction
 
+  // Every job consumed by the host's own reads, then the consumer takes over again
+  task finish_consumed();
+    if (env.consumed < jobs) begin
+      stn_tb_report::fail(-1, "completions consumed", $sformatf("%0d", jobs),
+                          $sformatf("%0d", env.consumed));
+    end
+    env.consumer_paused = 1'b0;
+    finish_jobs(200000);
+  endtask
+
   // Completions posted past CQ_CI for a CQ_PI value
   function int posted_count(bit [31:0] cq_pi);
     return (int'(cq_pi[4:0]) - env.released % 32 + 32) % 32;
@@ -679,12 +689,7 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
       env.cycles(env.range(0, 60));
     end
     irq_watch = 1'b0;
-    if (env.consumed < jobs) begin
-      stn_tb_report::fail(-1, "completions consumed", $sformatf("%0d", jobs),
-                          $sformatf("%0d", env.consumed));
-    end
-    env.consumer_paused = 1'b0;
-    finish_jobs(200000);
+    finish_consumed();
   endtask
 
   // RESET WHILE DISPATCH IS HALTED
@@ -980,12 +985,7 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
         end
       end
     end
-    if (env.consumed < jobs) begin
-      stn_tb_report::fail(-1, "completions consumed", $sformatf("%0d", jobs),
-                          $sformatf("%0d", env.consumed));
-    end
-    env.consumer_paused = 1'b0;
-    finish_jobs(200000);
+    finish_consumed();
   endtask
 
   task spec_shared_output();

@@ -70,6 +70,15 @@ class stn_tb_tests;
     return null;
   endfunction
 
+  // Ready and valid rates of the memory model drawn for one test
+  function void random_handshakes();
+    env.mem.cfg.aw_ready_pct = env.range(30, 100);
+    env.mem.cfg.w_ready_pct = env.range(30, 100);
+    env.mem.cfg.ar_ready_pct = env.range(30, 100);
+    env.mem.cfg.r_valid_pct = env.range(40, 100);
+    env.mem.cfg.b_valid_pct = env.range(40, 100);
+  endfunction
+
   task submit_all(stn_tb_job list[$]);
     foreach (list[i]) if (list[i] != null) env.submit(list[i], env.gen.chance(60));
     env.advance_pi();
@@ -714,11 +723,7 @@ class stn_tb_tests;
   // RANDOM JOBS
   task random_jobs();
     int large_pct = env.range(3, 10);
-    env.mem.cfg.aw_ready_pct = env.range(30, 100);
-    env.mem.cfg.w_ready_pct = env.range(30, 100);
-    env.mem.cfg.ar_ready_pct = env.range(30, 100);
-    env.mem.cfg.r_valid_pct = env.range(40, 100);
-    env.mem.cfg.b_valid_pct = env.range(40, 100);
+    random_handshakes();
     env.mem.cfg.rd_lat_max = env.range(8, 160);
     env.mem.cfg.wr_lat_max = env.range(4, 120);
     env.host.max_delay = env.range(0, 4);
@@ -973,11 +978,7 @@ class stn_tb_tests;
   endtask
 
   task retransmit();
-    env.mem.cfg.aw_ready_pct = env.range(30, 100);
-    env.mem.cfg.w_ready_pct = env.range(30, 100);
-    env.mem.cfg.ar_ready_pct = env.range(30, 100);
-    env.mem.cfg.r_valid_pct = env.range(40, 100);
-    env.mem.cfg.b_valid_pct = env.range(40, 100);
+    random_handshakes();
     env.host.max_delay = env.range(0, 4);
     for (int i = 0; i < jobs; i++) begin
       if (i % 2 == 0) rv_sequence();
