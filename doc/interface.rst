@@ -288,8 +288,8 @@ word           bits   field         meaning
                20:16  HALF_ITERS    half-iterations whose decisions were
                                     output
 1 ``CYCLES``   31:0   CYCLES        cycles from the first LLR read request to
-                                    the completion, 0 for a job that failed
-                                    at dispatch
+                                    the completion (see below), 0 for a job
+                                    that failed at dispatch
 2 ``TAG``      31:0   TAG           the descriptor's tag
 3 to 13        31:0   ACCESS[m]     SRAM access counter m, below
 14 to 15              reserved      read as zero
@@ -330,6 +330,17 @@ status       meaning
 0x03         bank collision during decode
 0x10 + ID    AXI SLVERR or DECERR on the stream with that ID
 ============ ==================================================
+
+CYCLES is E - R, where R is the cycle in which ``ARVALID`` of the job's
+first LLR read burst is first asserted and E is the cycle in which the job's
+last stage completes it. A completion that waits behind older jobs to be
+posted does not count the wait. For the oldest unposted job, E is the cycle
+before the rise of ``o_irq`` that its posting causes.
+
+When more than one stream of a job answers with an error, the status names
+one of them, and which one is free. After an error
+response the job's stage may still issue bursts it had already prepared,
+and how many is free, but each lies inside the job's own buffers.
 
 A job that ends by error reports stop reason 0, CRC 0 and half-iterations 0,
 and writes no decoded bits, except that decoded bits already written before a
