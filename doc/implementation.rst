@@ -724,7 +724,7 @@ enables, so the netlist does start from X.
 
 ``make gls-test`` checks the netlist against the reference model. The
 class-based testbench runs test ``gls`` on the RTL, with its scoreboard
-against the model as in every top-level test. The test runs in three parts,
+against the model as in every top-level test. The test runs in five parts,
 and its first part has these jobs:
 
 * a decode job at K = 40,
@@ -778,6 +778,33 @@ reads ``IRQ_ENABLE`` back and ``CQ_PI``, ``DISPATCH_IDX``, ``STATUS`` and
 decode job at K = 256 with a soft-buffer write follows and runs to its
 completion, and its decoded bits, soft buffer and completion are compared.
 
+The fourth part is a soft-buffer read error. A K = 512 job combines a soft
+buffer of random bytes into a buffer of its own, and the next transmission of
+the same block (redundancy version two higher) combines with that output into
+a third buffer. The memory answers one beat of the first job's soft-buffer
+read with DECERR, 60 to 85% of the way through its walk from k0. The test
+requires that a soft-buffer write burst of the job was issued before the
+error, so the output buffer is partly written. By the interface note
+(section "Completion") such a job ends with status 0x11 and the
+soft-buffer-invalid and halt bits, so we check the same things as in the
+second part. With seed 1 the error falls on byte 995 of the 1,632-byte walk,
+after 7 write bursts, and 890 bytes of the damaged buffer are written.
+
+The fifth part resets the block with AXI4 bursts open in both directions. A
+K = 512 combining job loads against a memory with a read latency of 40 to 120
+cycles and few W beats accepted. The reset falls once at least two read bursts
+are outstanding and a write burst has its address and part of its data in
+(with seed 1, eight read bursts and one write burst). The memory model drops
+every open burst with the block, as the interface note (section "Reset")
+requires of the subordinate. In the first cycle after the reset the host
+presents a write of ``IRQ_ENABLE`` and a read of ``DISPATCH_IDX``. It then
+reads ``IRQ_ENABLE`` back, clears it, reads ``RING_PI``, ``CQ_PI`` and
+``STATUS`` at their reset values, and 200 cycles pass with no AXI4 burst. One
+more job follows, a HARQ job at K = 80 to 200 (K = 88 with seed 1) whose E is
+two to three times the non-null positions of its circular buffer, so the load
+walks the buffer three times. The first walk reads SB_IN and the later ones
+read SB_OUT back. Its decoded bits, soft buffer and completion are compared.
+
 With ``+GLS_STIMULUS`` and ``+GLS_EXPECT`` the test also writes every input
 of the block on every cycle, and a file of the values that the replay checks,
 one line each:
@@ -813,7 +840,7 @@ dropped-access counter (within the model's bound), as the scoreboard does.
 It also fails on:
 
 * X or Z on the eleven control outputs in any cycle of the recording, which
-  starts after the first reset and runs on through the reset in traffic,
+  starts after the first reset and runs on through both resets in traffic,
 * any of them high while the reset is asserted,
 * a BRESP or RRESP other than OKAY, because the test makes no access that
   the block refuses,
@@ -829,7 +856,10 @@ A replay of the first 9,000 cycles against a falsified copy of the file, run
 once outside the make target, failed on each change: a wrong index in the
 expected ``HALT`` read, the third job's LLR buffer kept closed after
 ``RESUME`` (two read bursts), and every byte of the damaged soft buffer
-inverted (the 127 bytes that the second job wrote).
+inverted (the 127 bytes that the second job wrote). That check was made
+before the fourth and fifth parts were added, and they have not been replayed
+against a falsified file. Their values are compared by the same code, and
+every one of their directed reads and completion words must be seen.
 
 Note that the 4-state cell models can hold a register without reset at X
 even where every start value gives a known result. This happens when the
@@ -864,31 +894,36 @@ machine, so the model's values are carried to Icarus through files.
    * - control outputs and clock-gate enables after reset from X
      - 11 outputs and 6 enables known for 200 cycles, PASS
      - ``make gls-reset``
-   * - netlist from X against the model, test ``gls`` with the soft-buffer
-       write error and the reset in a decode
-     - 13,109 cycles, 5,671 bytes (325 of them of the damaged soft buffer),
-       144 completion words, 11 directed reads and 5 address windows, none
-       wrong, PASS
+   * - netlist from X against the model, test ``gls`` with both soft-buffer
+       errors and both resets in traffic
+     - 17,960 cycles, 9,294 bytes (1,957 of them of the two damaged soft
+       buffers), 192 completion words, 21 directed reads and 10 address
+       windows, none wrong, PASS
      - ``make gls-test``
    * - Icarus build and run of the reset test
-     - 1.1 min (4.0 GB) and 1.0 min (1.5 GB)
+     - 0.9 min (4.0 GB) and 1.2 min (1.5 GB)
      - ``make gls-reset``
    * - Icarus build and run of the netlist test
-     - 0.9 min (4.0 GB) and 25.7 min (1.5 GB)
+     - 1.2 min (4.0 GB) and 31.6 min (1.5 GB)
      - ``make gls-test``
    * - ``make gls``, both Icarus builds, both tests and the RTL run of test
        ``gls``
-     - 29.1 min
+     - 35.4 min
      - ``make gls``
 
-The times were taken with ``make gls`` at ``nice -n 10`` on a machine that
-layouts and other checks kept at a load of 8 to 10 on its 8 cores. ``make
-gls`` starts from the netlist of ``make synth`` and the built top-level
-testbench, and rebuilds them first when they are out of date. Both were
-built just before the run above, so it rebuilt neither. ``make synth`` took
-7.6 min with ``SYN_JOBS=2``, and the testbench build took 2.1 min with two
-jobs, partly from the compiler cache. An earlier build with an empty cache
-took 3.5 min.
+The times were taken with ``make gls`` at ``nice -n 15`` on a machine that
+layouts and other builds kept at a load of 17 to 20 on its 8 cores. The replay
+ran at about 9.5 cycles a second. ``make gls`` starts from the netlist of
+``make synth`` and the built top-level testbench, and rebuilds them first when
+they are out of date. Both were built just before the run above, so it rebuilt
+neither. ``make synth`` took 7.7 min with every unit at once (``SYN_JOBS``
+unset), and the testbench build took 3.3 to 7.2 min with two jobs, partly from
+the compiler cache.
+
+The blocks of the replay are at most K = 512. A job at K = 6,144 with one
+iteration takes about 6,700 cycles (a load of 3,146, two half-iterations of
+1,585 and the output), so it would add about 12 minutes to the replay at the
+rate above, and it is left out.
 
 Area by unit
 ------------

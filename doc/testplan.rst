@@ -607,7 +607,15 @@ test                         finding checks
                                      two soft buffers, an encode job at K = 256
                                      and a K = 512 job with a 24-bit CRC, the
                                      CRC stop and early state decision that
-                                     reads a decided state back (implementation
+                                     reads a decided state back; a SLVERR in a
+                                     soft-buffer write-back and a DECERR part-way
+                                     through a soft-buffer read, each with the
+                                     halt, RESUME and the dependent job; a reset
+                                     in a decode with the ring full, and one
+                                     with read bursts outstanding and a write
+                                     burst open, each followed by an access in
+                                     the first cycle and one job, the last with
+                                     three circular-buffer walks (implementation
                                      note, section "Netlist tests")
 ``lim_walks``                ---     E = 32,767 with SB_WRITE: 745 walks at K = 40
                                      (Ncb = KPI + 1, rv 3, so k0 = Ncb - 1 and the

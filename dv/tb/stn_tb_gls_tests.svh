@@ -39,11 +39,11 @@ class stn_tb_gls_tests extends stn_tb_cover_tests;
   endfunction
 
   // K = 40, a HARQ pair at K = 512 on two soft buffers, an encode job and a K = 512 job with a
-  // 24-bit CRC and early state decision, then a soft-buffer write error and a reset in a
-  // decode, kept short because the netlist runs slowly. With +GLS_STIMULUS and +GLS_EXPECT it
-  // also writes every block input, sampled on the falling edge, and the model's values of
-  // every output byte, completion word and checked register read, for the replay of the same
-  // run on the netlist.
+  // 24-bit CRC and early state decision, then a soft-buffer write error, a reset in a decode,
+  // a soft-buffer read error and a reset with AXI4 bursts open, kept short because the
+  // netlist runs slowly. With +GLS_STIMULUS and +GLS_EXPECT it also writes every block input,
+  // sampled on the falling edge, and the model's values of every output byte, completion word
+  // and checked register read, for the replay of the same run on the netlist.
   task gls();
     stn_tb_job             list[$];
     stn_tb_job             first;
@@ -119,6 +119,8 @@ class stn_tb_gls_tests extends stn_tb_cover_tests;
     check_outputs(list);
     sb_write_error();
     reset_in_decode();
+    sb_read_error();
+    reset_bursts_open();
     if (stimulus != 0) begin
       recording = 1'b0;
       @(negedge axil.i_clk);
@@ -140,9 +142,8 @@ class stn_tb_gls_tests extends stn_tb_cover_tests;
     int        rvs[$] = '{0, 2, 3};
     byte       combined[];
     int        span;
-    int        written = 0;
+    int        written;
     bit [31:0] fault_addr;
-    longint    resume_cycle;
 
     first.d.iter_limit = ITER_W'(1);
     harq_chain(list, first, rvs, 1'b0, 1'b0, 80);
@@ -166,15 +167,25 @@ class stn_tb_gls_tests extends stn_tb_cover_tests;
     env.advance_pi();
     wait_halt(halting, 1000);
     quiet_host();
-    expect_read(REG_STATUS, 32'h2, 32'h2, "STATUS halted bit after the soft-buffer write error");
-    expect_read(REG_HALT, {19'b0, 5'(halting.index), 7'b0, 1'b1}, 32'h1F01,
-                "HALT after the soft-buffer write error");
+    check_halted(halting, "the soft-buffer write error");
+    written = check_damaged(halting, combined);
+    require(halting, written > 0 && written < int'(halting.d.ncb), "soft buffer partly written");
+    resume_dependent(halting, dependent);
+    check_outputs(list);
+  endtask
+
+  // HALT AND RESUME
+  task check_halted(stn_tb_job halting, string what);
+    expect_read(REG_STATUS, 32'h2, 32'h2, {"STATUS halted bit after ", what});
+    expect_read(REG_HALT, {19'b0, 5'(halting.index), 7'b0, 1'b1}, 32'h1F01, {"HALT after ", what});
     expect_read(REG_DISPATCH_IDX, 32'((halting.seq + 1) % 32), 32'h1F,
                 "DISPATCH_IDX with the dependent job held");
-    expect_read(REG_CQ_PI, 32'((halting.seq + 1) % 32), 32'h1F,
-                "CQ_PI after the soft-buffer write error");
+    expect_read(REG_CQ_PI, 32'((halting.seq + 1) % 32), 32'h1F, {"CQ_PI after ", what});
+  endtask
 
-    // Every byte of the damaged buffer holds its old value or the model's combined one
+  // Every byte of the damaged buffer holds its old value or the model's combined one
+  function int check_damaged(stn_tb_job halting, byte combined[]);
+    int written = 0;
     for (int i = 0; i < int'(halting.d.ncb); i++) begin
       byte seen = env.mem.read_byte(halting.d.sb_out_addr + 32'(i));
       if (seen != halting.sb_init[i] && seen != combined[i]) begin
@@ -186,9 +197,14 @@ class stn_tb_gls_tests extends stn_tb_cover_tests;
       if (seen != halting.sb_init[i]) written++;
       notes.push_back($sformatf("3 %h %h", halting.d.sb_out_addr + 32'(i), combined[i]));
     end
-    require(halting, written > 0 && written < int'(halting.d.ncb), "soft buffer partly written");
     untouched(halting.d.out_addr, halting.d.out_addr + 32'(halting.out_bytes()), 0, RUN_END);
+    return written;
+  endfunction
 
+  // The dependent job combines with what the failed job left, and nothing of it moves
+  // before RESUME
+  task resume_dependent(stn_tb_job halting, stn_tb_job dependent);
+    longint resume_cycle;
     refresh_from_memory(dependent);
     require(dependent, dependent.exp.status == STATUS_OK, "status OK");
     resume_cycle = env.vif.cycle;
@@ -204,7 +220,6 @@ class stn_tb_gls_tests extends stn_tb_cover_tests;
     env.drain(1000000);
     check_fault_fired(halting);
     env.auto_resume = 1'b1;
-    check_outputs(list);
   endtask
 
   // RESET IN A DECODE
@@ -277,6 +292,178 @@ class stn_tb_gls_tests extends stn_tb_cover_tests;
     env.submit(after, 1'b1);
     finish_jobs(1000000);
     list.delete();
+    list.push_back(after);
+    check_outputs(list);
+  endtask
+
+  // SOFT-BUFFER READ ERROR
+  // DECERR on a soft-buffer read of a combining job once its write-back has started, with the
+  // next transmission of the block queued behind on the buffer that the error damages. The
+  // failed job combines with a buffer of random bytes and the next one writes a buffer of
+  // its own.
+  task sb_read_error();
+    stn_tb_job list[$];
+    stn_tb_job halting = env.gen.make(512);
+    stn_tb_job dependent;
+    byte       combined[];
+    int        span;
+    int        k0;
+    int        position;
+    int        early_writes = 0;
+    int        written;
+    bit [31:0] fault_addr;
+
+    halting.d.harq = 1'b1;
+    halting.d.sb_write = 1'b1;
+    halting.d.iter_limit = ITER_W'(1);
+    halting.keep = 1'b1;
+    env.prepare(halting);
+    combined = halting.exp.sb_out;
+
+    dependent = env.gen.copy(halting);
+    dependent.d.rv = halting.d.rv + 2'd2;
+    dependent.d.sb_in_addr = halting.d.sb_out_addr;
+    span = (int'(dependent.d.ncb) + 7) / 8 * 8 + 8;
+    dependent.d.sb_out_addr = env.alloc(span);
+    env.random_bytes(dependent.sb_init, span);
+    dependent.sb_placed = 1'b1;
+    dependent.sb_old = combined;
+    dependent.what = $sformatf("next transmission of job %0d, rv %0d", halting.num,
+                               dependent.d.rv);
+    env.gen.send(dependent);
+    env.prepare_sent(dependent);
+    list.push_back(halting);
+    list.push_back(dependent);
+
+    // The walk starts at k0, so the error falls 60 to 85% of the way through it
+    k0 = stn_rm_model::k0(int'(halting.d.k), int'(halting.d.ncb), int'(halting.d.rv));
+    position = (k0 + int'(halting.d.ncb) * env.range(60, 85) / 100) % int'(halting.d.ncb);
+    fault_addr = halting.d.sb_in_addr + 32'(position / 8 * 8);
+    env.inject(halting, STREAM_SB_RD, fault_addr, 1'b1);
+    halting.what = "combining job, soft-buffer read DECERR";
+    require(halting, halting.exp.status == STATUS_AXI_SB_RD, "soft-buffer read status");
+    require(halting, halting.exp.halt && halting.exp.sb_invalid, "halt and soft buffer invalid");
+    require(halting, combined.size() == int'(halting.d.ncb), "combined soft buffer in the model");
+
+    env.auto_resume = 1'b0;
+    foreach (list[i]) env.submit(list[i], 1'b0);
+    env.advance_pi();
+    wait_halt(halting, 300);
+    quiet_host();
+    check_halted(halting, "the soft-buffer read error");
+
+    // The write-back had begun when the error came back
+    foreach (env.mem.aw_log[i]) begin
+      stn_tb_burst_t burst = env.mem.aw_log[i];
+      if (burst.id == int'(STREAM_SB_WR) && burst.addr >= halting.d.sb_out_addr
+          && burst.addr < halting.d.sb_out_addr + 32'(halting.d.ncb) && env.mem.faults.size() != 0
+          && burst.cycle < env.mem.faults[0].fire_cycle)
+        early_writes++;
+    end
+    require(halting, early_writes > 0, "soft-buffer write burst before the read error");
+    written = check_damaged(halting, combined);
+    $display("READ ERROR at walk byte %0d after %0d write bursts, %0d of %0d bytes written",
+             (position - k0 + int'(halting.d.ncb)) % int'(halting.d.ncb), early_writes, written,
+             halting.d.ncb);
+    resume_dependent(halting, dependent);
+    check_outputs(list);
+  endtask
+
+  // RESET WITH AXI4 BURSTS OPEN
+  // A combining job loads against slow reads and a W channel that takes few beats, and the
+  // reset falls once two read bursts are outstanding and a write burst has its address and
+  // part of its data in. The memory model drops every open burst with the block. A write and
+  // a read go out in the first cycle after the reset, and a job whose E repeats the walk
+  // runs to its completion.
+  task reset_bursts_open();
+    stn_tb_job list[$];
+    stn_tb_job loading = env.gen.make(512);
+    stn_tb_job after;
+    longint    deadline;
+    longint    release_cycle;
+    int        bursts = 0;
+    int        reads_at_reset;
+    bit        part_written;
+    int        n;
+    int        e;
+
+    loading.d.harq = 1'b1;
+    loading.d.sb_write = 1'b1;
+    env.prepare(loading);
+    loading.what = "combining load, reset with bursts open";
+    quiet_host();
+    env.mem.cfg.set_write_backpressure();
+    env.mem.cfg.rd_lat_min = 40;
+    env.mem.cfg.rd_lat_max = 120;
+    env.mem.cfg.r_valid_pct = 30;
+    env.submit(loading, 1'b1);
+
+    // Two beats or more still to come, so the burst stays open through the cycle before the
+    // reset
+    deadline = env.vif.cycle + 200000;
+    while (!(env.mem.reads_open >= 2 && env.mem.aw_q.size() != 0 && env.mem.w_q.size() != 0
+             && env.mem.aw_q[0].beats - env.mem.w_q.size() >= 2) && env.vif.cycle < deadline) begin
+      @(negedge env.vif.i_clk);
+    end
+    require(loading, env.vif.cycle < deadline, "read bursts and a part-written burst open");
+    env.mem.reset_writes_open = 0;
+
+    // The memory model takes no transfer in the cycle that sees the reset, so its state at
+    // the fall of the reset is what the reset drops
+    fork
+      env.reset_dut(env.range(1, 4));
+      begin
+        @(negedge env.vif.rst_n);
+        reads_at_reset = env.mem.reads_open;
+        part_written = env.mem.aw_q.size() != 0 && env.mem.w_q.size() != 0;
+      end
+    join
+    epoch++;
+    release_cycle = env.vif.cycle;
+    $display("RESET at cycle %0d with %0d read bursts and %0d write bursts open", release_cycle,
+             reads_at_reset, env.mem.reset_writes_open);
+    stn_tb_report::check_int(-1, "read bursts open at the reset", 1, reads_at_reset >= 2);
+    stn_tb_report::check_int(-1, "write burst with part of its data at the reset", 1,
+                             part_written);
+    stn_tb_cover::hit("reset_reads_open");
+    stn_tb_cover::hit("reset_writes_open");
+    env.mem.cfg = new();
+
+    notes.push_back($sformatf("2 %0d %h %h %h", release_cycle, REG_DISPATCH_IDX, 32'h0, 32'h1F));
+    first_cycle_access(REG_IRQ_ENABLE, 32'h1, REG_DISPATCH_IDX, 32'h0,
+                       "a reset with AXI4 bursts open");
+    expect_read(REG_IRQ_ENABLE, 32'h1, 32'h1, "IRQ_ENABLE written in the first cycle");
+    env.host.write_ok(REG_IRQ_ENABLE, 32'h0);
+    expect_read(REG_RING_PI, 32'h0, 32'h1F, "RING_PI after reset");
+    expect_read(REG_CQ_PI, 32'h0, 32'h1F, "CQ_PI after reset");
+    expect_read(REG_STATUS, 32'h0, 32'h3, "STATUS after reset");
+
+    // Nothing moves on the bus until the next job
+    env.cycles(200);
+    for (int id = 0; id < stn_tb_axi_mem::IDS; id++) begin
+      bursts += env.mem.count_bursts(1'b1, id, 0, '1, release_cycle)
+                + env.mem.count_bursts(1'b0, id, 0, '1, release_cycle);
+    end
+    stn_tb_report::check_int(-1, "AXI4 bursts after the reset", 0, bursts);
+    untouched(0, '1, release_cycle, env.vif.cycle);
+
+    // Three walks or more, the first reading SB_IN and each later one SB_OUT back
+    after = env.gen.make(stn_qpp_table::k_at(env.range(5, 20)));
+    after.d.harq = 1'b1;
+    after.d.sb_write = 1'b1;
+    after.d.iter_limit = ITER_W'(2);
+    n = stn_tb_jobgen::non_null(int'(after.d.k), int'(after.d.f), int'(after.d.ncb), after.perm);
+    e = 2 * n + env.range(1, n - 1);
+    after.d.e = CB_W'(e);
+    after.es_n0 = env.range(-10, 20) / 10.0
+                  + 10.0 * $log10(real'(int'(after.d.k) - int'(after.d.f)) / real'(e));
+    env.prepare(after);
+    after.what = "repeated walks after a reset with AXI4 bursts open";
+    require(after, after.walks >= 3, "three walks or more");
+    $display("WALKS %0d of job %0d", after.walks, after.num);
+    env.consumer_paused = 1'b0;
+    env.submit(after, 1'b1);
+    finish_jobs(1000000);
     list.push_back(after);
     check_outputs(list);
   endtask

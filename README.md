@@ -126,7 +126,7 @@ Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 `make fer-model`, `make formal-dma-streams`, `make synth`, `make timing`,
 `make timing-siso`, `make pnr-ports UNIT=<unit>`, `make pnr UNIT=<unit>` (one
 unit a run, implementation note, section "Layout") and
-`make gls` (the netlist tests, about 30 minutes after `make synth`, which
+`make gls` (the netlist tests, about 35 minutes after `make synth`, which
 takes 7 to 15 minutes, depending on the load of the machine).
 
 ## Measured results
@@ -168,7 +168,7 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | `stn_siso` add-compare-select loops after routing, macros on the core edges, forward and backward | 5.405 and 5.575 ns | at least 0 | `make pnr UNIT=stn_siso` |
 | port paths of every unit after the flow's synthesis, worst slack of any path between a port and a register | 5.42 ns (`stn_qpp`, input to register) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
 | netlist from X through reset, every control output known | pass | pass | `make gls` |
-| netlist replay of test `gls` from X (K = 40, a HARQ pair at K = 512, an encode job, a K = 512 job with the CRC stop and early state decision, a SLVERR in a soft-buffer write-back with the dependent job held until RESUME, and a reset in a decode with the ring full followed by an access in the first cycle and one more job) against the model | pass, 13,109 cycles, 5,671 bytes, 144 completion words and 11 register reads | pass | `make gls` |
+| netlist replay of test `gls` from X (K = 40, a HARQ pair at K = 512, an encode job, a K = 512 job with the CRC stop and early state decision, a SLVERR in a soft-buffer write-back and a DECERR part-way through a soft-buffer read, each with the dependent job held until RESUME, a reset in a decode with the ring full and one with eight read bursts outstanding and a write burst open, each followed by an access in the first cycle and one more job, the last with three circular-buffer walks) against the model | pass, 17,960 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
 
 The savings count forward-metric and boundary-metric accesses together
 (accuracy note, section "Saving under each stop rule"). The block rows come
@@ -343,10 +343,11 @@ the accuracy note, and the mutant table in the mutant note.
   CRC stop ended before the fourth iteration. Its CRC job reads
   back only 3 decided-state words.
 - The netlist replay (`make gls`) checks only what its jobs reach. Of the
-  AXI errors it runs only a SLVERR in a soft-buffer write-back, and of the
-  resets in traffic only one during a decode with the ring full and the bus
-  idle. K = 6,144, repeated circular-buffer walks, read errors, DECERR and a
-  reset with AXI4 bursts open are never run on the netlist.
+  AXI errors it runs a SLVERR in a soft-buffer write-back and a DECERR in a
+  soft-buffer read, and no error on the LLR read, decoded-bit write or
+  encoder streams. K = 6,144 is never run on the netlist, because one job of
+  that size with one iteration takes about 6,700 cycles, which would add
+  about 12 minutes to the 32-minute replay. Its blocks are at most K = 512.
 - The netlist test replays the inputs that the class-based testbench gave the
   RTL instead of running that testbench on the netlist, because a Verilator
   build of the netlist did not finish its front end in 43 minutes.
