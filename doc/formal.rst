@@ -6,7 +6,9 @@ easily. Each unit keeps its own harness under ``dv/formal/<name>/``, and each
 proof is written twice. It is an immediate assertion in the harness, which
 Yosys reads through ``read_slang``, and a concurrent assertion at the end of
 an RTL module, which is on in every Verilator test that compiles that
-module.
+module. The invariants that a harness adds for its induction step are written
+as concurrent assertions too, where the product has the state they need (see
+"Invariants in simulation").
 
 ``make formal`` runs ``formal-qpp``, ``formal-dma``, ``formal-esd``,
 ``formal-order``, ``formal-own`` and ``formal-bugs``. It fails when ``sby`` is
@@ -135,7 +137,7 @@ Properties
 ~~~~~~~~~~
 
 =============================== ============================================= ===============================
-property                        harness assertion                             concurrent assertion in the RTL
+property                        harness assertion                             concurrent assertion
 =============================== ============================================= ===============================
 dispatch in ring order          each handshake takes the next ring index, in  ``stn_sched.a_dispatch_once``
                                 a slot with no unposted job
@@ -200,7 +202,8 @@ asserts the invariants that make the step inductive: each running job sits in
 exactly one stage, with its own fields, older jobs sit further down the
 pipeline, the slot states of ``stn_csr`` match the shadow, a job that can
 still halt dispatch is the newest, and the free units run only for the stage
-that started them, within their bounds.
+that started them, within their bounds. "Invariants in simulation" lists their
+concurrent twins.
 
 ========= ============================================== ========== ===================
 task      assertions                                     depth      result
@@ -266,7 +269,7 @@ Properties
 ~~~~~~~~~~
 
 ================================= ============================================ ================================
-property                          harness assertion                            concurrent assertion in the RTL
+property                          harness assertion                            concurrent assertion
 ================================= ============================================ ================================
 a set is never reloaded while     the set of a load that runs or has ended is  ``stn_sched.a_load_set_apart``
 the decode stage holds it         never the set of the decode stage
@@ -275,10 +278,13 @@ reads only for the decode job     LLR reads in flight only while the decode    `
 one owner per hard-decision       running half-iteration, sweep queue entries, ``stn_sched.a_hard_one_owner``,
 buffer                            stopping verdict in flight, decoded job's    ``a_hard_free_unowned``,
                                   result and read-out: at most one per buffer  ``a_hard_owned``,
-                                                                               ``a_hard_write_owned``
+                                                                               ``a_hard_write_owned``,
+                                                                               ``stn_tb_invariants.a_one_stage_owner``
 writes and reads by the owner     hard-decision writes come from the running   ``stn_stop.a_write_owner``,
-                                  half-iteration, the sweep and the read-out   ``a_readers_apart``
-                                  read their own buffers
+                                  half-iteration, the sweep and the read-out   ``a_readers_apart``,
+                                  read their own buffers                       ``a_sweep_head``,
+                                                                               ``a_out_buffer``,
+                                                                               ``stn_tb_invariants.a_readout_buffer``
 releases by the owner             an abort frees the buffer of the running     ``stn_stop.a_abort_owner``,
                                   half-iteration, a verdict the buffer at the  ``a_verdict_owner``,
                                   head of the sweep queue, and the end of a    ``a_drop_owner``,
@@ -349,6 +355,100 @@ an error, the first release of a buffer by each of its owners (steps 17,
 found a buffer owned (44). In that trace a reset at step 16 finds buffer 0
 held by the first half-iteration of a job. Both buffers are free after it,
 and the next job's output buffer is released at the end of its read-out.
+
+Invariants in simulation
+------------------------
+
+The invariants that make the two induction steps work are also concurrent
+assertions, in the Verilator build of every test that compiles the modules
+they name. An invariant of one module sits at the end of that module. One that
+spans units sits in the checker ``stn_tb_invariants``
+(``dv/tb/stn_tb_invariants.sv``), which the top-level testbench binds into
+``stn_top``, so it runs in every test of ``make test-top``. The checker keeps
+the tag, interrupt bit and kind of the job taken for each slot at the
+descriptor handshake, and it takes the running jobs from the slot state of
+``stn_csr`` and the age of a job from ``CQ_PI``. It reads the stage registers
+of ``stn_sched``, the buffer states and sweep queue of ``stn_stop``, the read
+pipeline of ``stn_llrmem``, the busy and done flags of rate recovery and the
+encoder, and the decoded-bit stream of ``stn_dma``. The unit tests of
+``stn_csr``, ``stn_stop`` and ``stn_sched`` run the assertions of their own
+modules, and none of them runs the checker.
+
+===================================== =================================================================
+harness invariant                     concurrent assertion
+===================================== =================================================================
+each running job sits in exactly one  ``stn_tb_invariants.a_job_in_one_stage``, ``a_stage_job_fields``
+stage, with its own tag, interrupt
+bit and kind
+older jobs sit further down the       ``stn_tb_invariants.a_stage_order``
+pipeline
+a job that can still halt dispatch is ``stn_tb_invariants.a_dispatch_newest``,
+the newest                            ``stn_sched.a_halt_risk_newest``, ``a_halt_newest``
+slot states of ``stn_csr``: exactly   ``stn_csr.a_slot_window``, ``a_slot_state``,
+the slots from ``CQ_PI`` to           ``a_ring_occupancy``, ``a_index_order``, ``a_fetch_owned``
+``DISPATCH_IDX`` are unposted, and a
+fetch runs only for an owned slot
+rate recovery and the encoder run     ``stn_tb_invariants.a_ratedm_for_load``, ``a_load_started``,
+only for the stage that started them, ``a_enc_for_encode``, ``a_encode_started``,
+and a running stage has started its   ``stn_sched_load.a_start_while_loading``,
+unit                                  ``stn_sched_encode.a_start_while_running``
+the read-out and the decoded-bit      ``stn_tb_invariants.a_readout_of_output``,
+stream run exactly while the output   ``a_dec_stream_of_output``, ``a_dec_stream_fed``,
+stage waits for them                  ``stn_sched_output.a_pending_while_running``,
+                                      ``a_command_before_done``, ``a_start_pending``
+the permutation check runs exactly    ``stn_tb_invariants.a_check_of_dispatch``
+while dispatch waits for it
+statuses on the way to the report     ``stn_sched_dispatch.a_report_status``,
+register                              ``stn_sched_load.a_report_status``,
+                                      ``stn_sched_encode.a_report_status``,
+                                      ``stn_sched_decode.a_result_status``,
+                                      ``stn_sched_output.a_job_status``
+a buffer is in its write, sweep or    ``stn_tb_invariants.a_write_state``, ``a_output_state``,
+output state exactly while the        ``stn_stop.a_sweep_queued``, ``a_queue_packed``
+matching stage owns it
+the port view of ``stn_sched`` keeps  ``stn_tb_invariants.a_port_queue``, ``a_port_claimed``,
+the sweep queue and owners of         ``stn_sched_decode.a_clock_exactly_while_running``
+``stn_stop``
+only a running half-iteration has     ``stn_sched_decode.a_live_while_running``
+live stages or writes
+half-iterations waiting for a verdict ``stn_tb_invariants.a_pending_sweeps``,
+are counted alike by both units, and  ``a_result_queue_empty``, ``a_queue_of_decode``,
+the queue is empty once an output     ``stn_sched_decode.a_result_draining``
+buffer is claimed
+LLR reads in flight are those of the  ``stn_tb_invariants.a_reads_in_flight``
+memory pipeline
+the readers of ``stn_stop`` work only ``stn_stop.a_sweep_head``, ``a_out_buffer``,
+for their active sweep or read-out,   ``a_sweep_reader_active``, ``a_out_reader_active``,
+on its own buffer                     ``stn_tb_invariants.a_readout_buffer``
+===================================== =================================================================
+
+At most one buffer is in its write state because ``stn_sched`` runs one
+half-iteration at a time. ``stn_stop`` itself accepts two writers, and its unit
+test allocates both buffers at once, so that rule is checked at the top level
+through ``a_write_state`` and not in ``stn_stop``.
+
+The harness invariants below stay formal-only:
+
+* The wait bounds of the free units (``UNIT_MAX``, ``HANDSHAKE_MAX``, the run
+  time of the free decode stage and the answer time of the free
+  ``stn_qpp_check``) and the stay limits of the oldest job, its budget and the
+  age of every job (tasks ``head`` and ``age``). They count cycles of the
+  models. The real units have no such bound, and in simulation
+  ``stn_csr.a_head_progress`` bounds the oldest job at 2^24 - 1 cycles.
+* The relations between the free readers, CRC unit and packer of ``stn_stop``
+  in the ownership harness. The real readers work differently, and
+  ``a_sweep_reader_active`` and ``a_out_reader_active`` take their place.
+* The upper slot-index bits of each stage being zero, which matters only with
+  four ring slots.
+* The slot states and the halt flag of ``stn_csr`` equal to the shadow. In the
+  product a shadow kept from the same ports would repeat the update rule of
+  ``dispatched_r``, ``reported_r`` and ``halted_r``, so it is not written. The
+  stage contents are tied to ``dispatched_r`` instead.
+
+Every assertion that was added for this table fired on a one-line fault,
+planted in a scratch copy of the design and run through a test that reaches
+it (the unit tests of ``stn_stop`` and ``stn_csr`` or a top-level test). The
+faults are not kept in the project.
 
 Deliberate test bugs
 --------------------
@@ -494,19 +594,20 @@ Limits
 * The reset and release rules have concurrent twins in ``stn_csr``,
   ``stn_csr_axil``, ``stn_stop``, ``stn_sched`` and its five stages (see the
   two property tables), on in every test that compiles them. The invariants
-  that each harness adds to make its induction step work have no twins. They
-  tie the stage registers to the job shadow (each running job sits in exactly
-  one stage, older jobs further down the pipeline) and to the buffer states
-  of ``stn_stop`` (a buffer in its write, sweep or output state has exactly
-  the matching owner). In simulation ``stn_sched`` checks only that a buffer
-  is free exactly when its port view has no owner (``a_hard_free_unowned``
-  and ``a_hard_owned``). Which owner goes with which buffer state, and where
-  each job sits, is checked by the proofs alone.
-* Every rule above that involves another unit is written in ``stn_sched``
-  on the ports through which it sees that unit (the free flags of
-  ``stn_stop``, the busy flags of rate recovery and the encoder, and the LLR
-  read return and write-idle flags of the memory). No checker across units
-  exists at the top level, and none is needed for these rules.
+  that each harness adds for its induction step have twins too, except the
+  ones that "Invariants in simulation" leaves formal-only: the bounds of the
+  free units and the stays of the oldest job, the free readers of
+  ``stn_stop``, the slot-index width with four slots, and the slot and halt
+  state of ``stn_csr`` against the shadow.
+* The twins that tie the stage registers of ``stn_sched`` to the job shadow
+  and to the buffer states of ``stn_stop`` sit in ``stn_tb_invariants`` and run
+  in the top-level tests only. The unit tests of ``stn_sched`` and
+  ``stn_stop`` do not check them, and the checker reads internal registers by
+  name, so a change of those registers must be carried into it. The rules of
+  the property tables that involve another unit stay written in
+  ``stn_sched`` on the ports through which it sees that unit (the free flags
+  of ``stn_stop``, the busy flags of rate recovery and the encoder, and the
+  LLR read return and write-idle flags of the memory).
 * The cut points and free RAM data only widen the behaviour, so a property
   proved here also holds for the real logic behind them.
 * ``read_slang`` keeps an ``anyseq`` attribute on a declaration but makes no

@@ -18,6 +18,7 @@ TB_SOURCES := $(TB_DIR)/stn_tb_pkg.sv $(TB_DIR)/stn_tb_axil_if.sv $(TB_DIR)/stn_
 TB_DEPS := $(TB_DIR)/tb.mk $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh dv/model/*.sv dv/model/*.svh rtl/*/*.sv rtl/*/*.f)
 TB_SOURCES += dv/unit/esd/stn_esd_props.sv dv/unit/esd/stn_esd_bind.sv
 TB_DEPS += dv/unit/esd/stn_esd_props.sv dv/unit/esd/stn_esd_bind.sv
+TB_SOURCES += $(TB_DIR)/stn_tb_invariants.sv
 
 # Line coverage is compiled in, so make coverage reads the runs that test-top leaves. The mutant
 # runner never builds this simulator.

@@ -746,6 +746,18 @@ module stn_csr
   a_slot_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (dispatched_r & reported_r) == '0);
 
+  // Exactly the slots from CQ_PI up to DISPATCH_IDX hold an unposted job
+  logic [SLOTS-1:0] unposted_mask;
+
+  always_comb begin
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      unposted_mask[s] = {1'b0, RING_SLOT_W'(s) - cq_pi_r[RING_SLOT_W-1:0]} < unposted_count;
+    end
+  end
+
+  a_slot_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dispatched_r | reported_r) == unposted_mask);
+
   a_report_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmpl_valid |-> dispatched_r[cmpl_slot]);
@@ -757,6 +769,10 @@ module stn_csr
   a_offer_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_desc_valid |-> dispatch_idx_r != ring_pi_r);
+
+  a_fetch_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_state_r != FETCH_EMPTY |-> dispatch_idx_r != ring_pi_r);
 
   a_offer_not_halted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_valid |-> !halted_r);

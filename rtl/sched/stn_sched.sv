@@ -535,6 +535,10 @@ module stn_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cmpl_valid && o_cmpl.halt |-> o_cmpl_slot == newest_slot_r);
 
+  a_halt_risk_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_halt_risk |-> loaded_info.slot == newest_slot_r);
+
   logic cmpl_wait;
   logic [$bits({o_cmpl, o_cmpl_slot})-1:0] cmpl_fields;
 

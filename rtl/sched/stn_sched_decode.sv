@@ -568,6 +568,27 @@ module stn_sched_decode
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == DEC_START || state_r == DEC_RUN) |-> o_siso_clk_en);
 
+  // The engines are clocked exactly while a half-iteration starts or runs, and only a running
+  // half-iteration has live stages or writes
+  a_clock_exactly_while_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_siso_clk_en == (state_r inside {DEC_START, DEC_RUN}));
+
+  a_live_while_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      live_r || wr_valid_r |-> state_r == DEC_RUN);
+
+  // An output buffer is claimed only on the way out of the stage, and only a collision
+  // ends a job without one
+  a_result_draining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_has_buf_r && state_r != DEC_IDLE |-> state_r inside {DEC_DRAIN, DEC_HANDOFF});
+
+  a_result_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_out_valid |-> result_status_r == STATUS_COLLISION ||
+      (result_status_r == STATUS_OK && result_has_buf_r));
+
   // first cycle after a reset
   logic in_reset_r;
 

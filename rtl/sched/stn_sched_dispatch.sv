@@ -261,6 +261,10 @@ module stn_sched_dispatch
   a_report_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) report_wait |=> $stable(o_report));
 
+  a_report_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_report_valid |-> status_r inside {STATUS_PARAM, STATUS_QPP});
+
   a_qpp_answers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) qpp_done |-> state_r == DISP_QPP);
 

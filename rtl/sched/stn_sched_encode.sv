@@ -141,6 +141,13 @@ module stn_sched_encode
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_done |-> i_status inside {STATUS_OK, STATUS_AXI_ENC_RD, STATUS_AXI_ENC_WR});
 
+  a_report_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_report_valid |-> status_r inside {STATUS_OK, STATUS_AXI_ENC_RD, STATUS_AXI_ENC_WR});
+
+  a_start_while_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r |-> state_r == ENCODE_RUN);
+
   a_clock_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ENCODE_RUN || i_busy) |-> o_clk_en);

@@ -246,6 +246,13 @@ module stn_sched_load
       i_done |-> i_status inside {STATUS_OK, STATUS_AXI_LLR_RD, STATUS_AXI_SB_RD,
                                   STATUS_AXI_SB_WR});
 
+  a_report_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_report_valid |-> status_r inside {STATUS_AXI_LLR_RD, STATUS_AXI_SB_RD, STATUS_AXI_SB_WR});
+
+  a_start_while_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r |-> state_r == LOAD_RUN);
+
   a_clock_while_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == LOAD_RUN || i_busy) |-> o_clk_en);

@@ -172,6 +172,25 @@ module stn_sched_output
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take && i_job.status == STATUS_OK |-> i_job.has_buf);
 
+  a_job_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != OUT_IDLE |-> job_r.status == STATUS_COLLISION ||
+      (job_r.status == STATUS_OK && job_r.has_buf));
+
+  // Work is pending only in the run state, the command before the stream's end, and a job
+  // starts with exactly the work its result asks for
+  a_pending_while_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_pending_r || read_pending_r || write_pending_r |-> state_r == OUT_RUN);
+
+  a_command_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_pending_r |-> write_pending_r);
+
+  a_start_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start_r |-> state_r == OUT_RUN && read_pending_r == job_r.has_buf &&
+      cmd_pending_r == write_pending_r);
+
   a_out_done_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_stop_out_done |-> i_stop_out_valid && o_stop_out_ready && i_stop_out_last);

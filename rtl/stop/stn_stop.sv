@@ -572,6 +572,38 @@ module stn_stop
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !out_last_taken || (out_active_r && buf_state_r[out_buf_r] == BUF_OUTPUT));
 
+  // A buffer is in its sweep state exactly while a queue entry names it, and the queue holds
+  // each buffer once
+  logic [1:0] queued;
+
+  for (genvar b = 0; b < 2; b++) begin : g_queued
+    assign queued[b] = (queue_valid_r[0] && queue_r[0].buffer == 1'(b)) ||
+        (queue_valid_r[1] && queue_r[1].buffer == 1'(b));
+
+    a_sweep_queued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (buf_state_r[b] == BUF_SWEEP) == queued[b]);
+  end
+
+  a_queue_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_valid_r[1] |-> queue_valid_r[0] && queue_r[0].buffer != queue_r[1].buffer);
+
+  // the readers read their own buffers, and only while their sweep or read-out is active
+  a_sweep_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sweep_active_r |-> queue_valid_r[0] && queue_r[0].buffer == sweep_buf_r);
+
+  a_out_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_active_r |-> buf_state_r[out_buf_r] == BUF_OUTPUT);
+
+  a_sweep_reader_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_busy |-> sweep_active_r);
+
+  a_out_reader_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_busy || o_out_valid |-> out_active_r);
+
   a_readers_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(sweep_active_r && out_active_r) || (sweep_buf_r != out_buf_r));

@@ -234,12 +234,15 @@ the accuracy note, and the mutant table in the mutant note.
   Both proofs take reset at any cycle, but registers without a reset start
   from any value, so a reset in mid-operation adds little over the first one.
   The rules checked after a reset and on every buffer release have
-  concurrent twins in `stn_csr`, `stn_stop`, `stn_sched` and its stages, but
-  the invariants that the harnesses add for their induction steps are
-  formal-only. In simulation a hard-decision buffer must be free exactly when
-  no stage owns it, but which stage goes with which buffer state of
-  `stn_stop`, and where each job sits, is checked by the proofs alone
-  (formal proofs note, section "Limits").
+  concurrent twins in `stn_csr`, `stn_stop`, `stn_sched` and its stages, and
+  so have the invariants that the harnesses add for their induction steps,
+  where the product has the state they need. Where each job sits and which
+  stage goes with each buffer state of `stn_stop` are checked by the checker
+  `stn_tb_invariants` in the top-level tests only, not in the unit tests.
+  The bounds of the free units, the stays of the oldest job, the free
+  readers of `stn_stop` and the slot and halt state of `stn_csr` against the
+  harness shadow stay formal-only (formal proofs note, section "Invariants
+  in simulation").
 - `make formal-order` and `make formal-own` check their first 42 and 32
   cycles from reset (steps 0 to 41 and 0 to 31, the reset cycle being step 0)
   with a bounded `base` task, which reaches the first decode job posted
