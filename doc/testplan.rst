@@ -19,6 +19,9 @@ file                         contents
 ``stn_tb_axi_if.sv``         AXI4 signals between block and memory model
 ``stn_tb_axil_if.sv``        AXI4-Lite signals, ``o_irq`` and the cycle count
 ``stn_tb_axi_checker.sv``    concurrent assertions on both ports
+``stn_tb_invariants.sv``     job and buffer invariants across units, bound
+                             into ``stn_top`` (formal note, section
+                             "Invariants in simulation")
 ``stn_tb_axi_mem.svh``       AXI4 memory model
 ``stn_tb_axil_host.svh``     AXI4-Lite host driver
 ``stn_tb_job.svh``           job class with its constraints, job generator
