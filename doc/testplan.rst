@@ -47,6 +47,8 @@ file                         contents
 ``stn_tb_host_tests.svh``    register map, AXI4-Lite order and backpressure,
                              host writes in the posting cycle, completion
                              reads under load
+``stn_tb_error_tests.svh``   AXI4 error responses on every stream
+                             (``err_*``)
 ``stn_tb_report.svh``        cover-point counts, verdict and case lines
 ``stn_tb_pkg.sv``            package that includes the classes above
 ============================ ==================================================
@@ -63,7 +65,12 @@ latency with random gaps in RVALID, and answers write bursts with random BVALID
 gaps. Responses of different IDs pass each other, and R beats of different IDs
 interleave, while each ID stays in order. An error can be armed on one word of
 one stream, so that the read beat of that word, or the write burst that
-covers it, answers SLVERR or DECERR. Reset empties every queue, so transactions open at
+covers it, answers SLVERR or DECERR. The ``err_*`` tests also use these
+kinds of error: the error lets a number of earlier accesses to its word pass
+(a later walk of a soft buffer), answers every beat of the read burst that
+holds the word, returns the errored beat with its data inverted, drops the
+data of the errored write burst, or holds the errored write response back for
+a number of cycles. Reset empties every queue, so transactions open at
 reset are abandoned, as the interface requires.
 
 Each job registers the buffers its streams may touch: the LLR words for ID 0,
@@ -702,6 +709,49 @@ test                         finding checks
                                      scales 1 and 16, thresholds 0 and 255 with
                                      starts 1, L and 15, first transmissions and
                                      both kinds of HARQ, noiseless or noisy
+``err_llr``                  DR5     six rounds, SLVERR and DECERR each on the
+                                     first, middle and last LLR beat of a decode
+                                     job. Each round has a decode job ahead that
+                                     runs to its iteration limit and an encode job
+                                     beside it, then the failed job (with SB_WRITE
+                                     in every other round, some combining), the
+                                     next transmission of its block queued on its
+                                     soft buffer when it halts, and a decode job
+                                     behind: status, SB_INVALID, HALT, the halt and
+                                     resume checks after a hold, every job around
+                                     it against the model, and the error checks
+                                     below
+``err_sbrd``                 DR5     the same on the soft-buffer read: combining
+                                     jobs with and without SB_WRITE, one of
+                                     three walks, and a first transmission whose
+                                     last read is in its second walk, of its own
+                                     output
+``err_sbwr``                 DR5     the same on the soft-buffer write responses,
+                                     every failed job halting, the last response in
+                                     the second or third walk
+``err_decwr``                ---     the same on the decoded-bit write responses:
+                                     no halt, the job behind loading or decoding at
+                                     the error completes, decoded bytes old or
+                                     decoded, and the soft buffer of a job with
+                                     SB_WRITE whole
+``err_encrd``, ``err_encwr`` ---     the same on the encoder input read and output
+                                     write, with decode jobs ahead and behind
+``err_double``               DR5     two errors in one job: an LLR or soft-buffer
+                                     read error followed by the held-back error
+                                     response of an earlier soft-buffer write
+                                     burst, LLR and soft-buffer read errors in one
+                                     combining job, and a read error that ends a
+                                     decode or encode job with an error armed on
+                                     its output, which must never be written
+``err_halt_queue``           DR5     a soft-buffer write error and an LLR read
+                                     DECERR in the middle of a load with ten jobs
+                                     behind (two transmissions on the damaged soft
+                                     buffer, encode jobs, HARQ without SB_WRITE, a
+                                     parameter error with SB_WRITE that halts again
+                                     after RESUME, plain decode jobs): STATUS busy
+                                     and halted during the hold, nothing behind
+                                     started, every job after RESUME against the
+                                     model
 ============================ ======= ==============================================
 
 The ``lim_*`` tests take every expected value from the model, except that an
@@ -744,6 +794,100 @@ test                  fault planted in the model copy               run time
 ``lim_perm_switch``   the identity table read backwards             28 s
 ``lim_corners``       T = 255 taken as T = 0                        38 s
 ===================== ============================================= ========
+
+The ``err_*`` tests take the error rules of the interface note (sections
+"Completion", "Interrupt and halt", "Encode jobs" and "Where requests meet")
+stream by stream. A round of
+``err_llr``, ``err_sbrd``, ``err_sbwr`` or ``err_decwr`` submits, behind one
+``RING_PI`` write, a decode job that runs to its iteration limit, an encode
+job, the job with the error, the next transmission of its block on its soft
+buffer when it halts, and a decode job behind. A round of ``err_encrd`` or
+``err_encwr`` has decode jobs on both sides of the failed encode job. The six
+rounds of a test put SLVERR and then DECERR on the first, middle and last
+beat or response of the stream. A DECERR read answers every beat of its
+burst, every errored read beat carries inverted data and a DECERR write burst
+is not stored, so a block that used the data of an errored beat would write
+a wrong soft-buffer value. Soft-buffer errors fall in walk order, and the
+first and last words of a walk are different words because the jobs use
+rv 1 with Ncb in (48R, 56R], which puts k0 at 16R. The last read of a job of
+several walks is in its last walk, of SB_OUT.
+
+A port monitor records the request, handshake and last beat or response of
+every burst and every error response, and each failed job is judged on them:
+
+* its status (0x10 plus the ID), SB_INVALID and HALT against the model, and
+  the halt, hold and resume checks above, with ``STATUS`` reading busy and
+  halted during the hold. The jobs around it are checked against the model as
+  usual, in ring order,
+* the stage of every other job of the round when the first error response
+  came back: load from its first input request to its last load beat or
+  response, output likewise on ID 3, decode in between, and an encode job
+  from its first read to its last response. The test fails as a test
+  precondition when no other job is in one of them. The load of the failed
+  job is timed by the block to end with the decode ahead, so the rounds with
+  the error at the last beat or response run on a memory without stalls
+  beside a K = 6,144 encode job of E = 32,767,
+* CYCLES at least from the first input handshake to the last beat or
+  response of the job and at most to the completion read. Only the failed
+  job interrupts, so when every job ahead of it was read before its last
+  beat or response, CYCLES must equal the cycle before the ``o_irq`` rise
+  less the first ARVALID of its first input burst (interface note, section
+  "Completion"). Otherwise its completion may have waited for the jobs
+  ahead, which is not counted, and the rise bounds CYCLES from above only,
+* after a load error (ID 0, 1 or 2) each byte of SB_OUT holds its old value
+  or the value after one of the job's walks, from the model's rate recovery
+  with the LLRs of the first walks, and no byte is written more often than
+  the walks allow. The decoded buffer is untouched,
+* after a decoded-bit write error each decoded byte holds its old value or
+  the model's, and the soft buffer of a job with SB_WRITE is complete and
+  written exactly WK Ncb times, because the load ended before the output,
+* after an encoder error the output is untouched (ID 4) or each byte old or
+  encoded (ID 5), as the scoreboard checks.
+
+The interface note leaves free which status a job reports when two of its
+streams answer with an error. ``err_double`` therefore accepts either
+stream's status when both answered, and requires the halt and
+soft-buffer-invalid bits, which all three load streams set. The held-back
+write response makes the read error come first, and the read error is
+placed 384 bytes into its stream, so that it is read while that response is
+still held. An encode job reads all
+its input before it writes, and a decode job ends in its load before its
+output, so in the last two cases of ``err_double`` the armed write must
+never be reached and no burst of its stream may appear.
+
+The note leaves free how many bursts the stage issues after an error
+response, each inside the job's own buffers. The windows check that every
+burst lies in a buffer of a job that is still queued, so a burst of the
+failed job inside the buffer of another queued job would not be caught.
+
+Each ``err_*`` test was also run once on a scratch copy of the testbench
+with one fault planted in the model or in an expected value, and failed. The
+exact CYCLES check of the oldest job was not run against a planted fault. The
+run times are the simulator's CPU seconds on seed 1 (``dv/tb/run_list.sh``
+plusargs, two runs in parallel on a machine running three layout jobs and
+other builds, wall times 21 to 42 seconds). The ten runs of the regression
+list pass.
+
+==================== ============================================== ========
+test                 fault planted in the copy                      run time
+==================== ============================================== ========
+``err_llr``          the soft-buffer values of the last walk left   14 s
+                     out of the bytes allowed after a load error
+``err_sbrd``         the same                                       16 s
+``err_sbwr``         the model sets no halt after a soft-buffer     14 s
+                     write error
+``err_decwr``        the soft buffer expected one higher after an   11 s
+                     output error
+``err_decwr``        only old decoded bytes allowed after an        11 s
+                     output error
+``err_encrd``        an encoder read error expected as 0x15         11 s
+``err_encwr``        only old bytes allowed after an encoder        11 s
+                     write error
+``err_double``       only the second stream's status allowed when   17 s
+                     both answered
+``err_halt_queue``   the model sets no halt after a soft-buffer     13 s
+                     write or LLR read error
+==================== ============================================== ========
 
 The interface note states an outcome wherever host requests meet. Each of
 these rules has a test that reaches it:
@@ -1089,6 +1233,35 @@ cover point                                hit when
                                            beat by beat against the walk order
 ``lim_all_limits``                         K = 6,144, E = 32,767, limit 8 and early state
                                            decision at T = 0 in one job
+``err_<stream>_first``,                    an error armed on the first, middle or last
+``_middle``, ``_last``                     beat or response of each stream
+                                           (``STREAM_LLR_RD`` to ``STREAM_ENC_WR``)
+``err_<stream>_beside_<stage>``            the first error response of a job on that
+                                           stream came while another job was in its
+                                           load, decode or output, or an encode job
+                                           ran
+``err_beside_decode``,                     the same over all streams
+``err_beside_load``,
+``err_beside_encode``
+``err_status_STATUS_AXI_<stream>``         a job judged by the error tests ended with
+                                           that status
+``err_several_responses``                  a job took more than one error response (a
+                                           whole DECERR burst)
+``err_soft_buffer_partly_written``         a load error left SB_OUT with some bytes
+                                           changed and some old
+``err_decoded_partly_written``             a decoded-bit write error left some decoded
+                                           bytes written
+``err_cycles_by_irq``,                     CYCLES of a failed job judged against its
+``err_cycles_waited``                      o_irq rise as the oldest job, or bounded by
+                                           it behind unposted jobs
+``err_read_then_write``,                   a read error followed by the error response
+``err_two_streams_answered``               of an earlier soft-buffer write of the same
+                                           job, and two streams of one job answering
+                                           with an error
+``err_<output>_never_after_read_error``    an error armed on the decoded-bit or encoder
+                                           output of a job that a read error ended, and
+                                           never reached
+``err_halt_queue_resumed``                 a halt with ten jobs behind resumed
 ========================================== ===========================================
 
 A backpressure point counts each stall, a run of cycles in which the

@@ -40,6 +40,14 @@ class stn_tb_fault;
   bit [1:0]  resp;
   bit        fired;
   longint    fire_cycle;
+
+  // ERROR KINDS OF THE ERROR TESTS, all off by default
+  int        skip;  // matching beats or bursts let through before the error
+  bit        whole_burst;  // every beat of the matching read burst answers with the error
+  bit        poison;  // an errored read beat carries inverted data
+  bit        drop;  // an errored write burst is not stored
+  int        delay;  // extra cycles before the errored write response
+  bit        active;  // inside the whole errored read burst
 endclass
 
 typedef struct {
@@ -252,7 +260,10 @@ class stn_tb_axi_mem;
     while (aw_q.size() != 0 && w_q.size() >= aw_q[0].beats) begin
       stn_tb_burst_t b = aw_q.pop_front();
       stn_tb_bresp_t r;
+      bit drop;
+      int delay;
       r.resp = RESP_OKAY;
+      write_fault(b, r.resp, drop, delay);
       for (int i = 0; i < b.beats; i++) begin
         stn_tb_beat_t beat = w_q.pop_front();
         bit [31:0] addr = b.addr + 32'(8 * i);
@@ -264,19 +275,11 @@ class stn_tb_axi_mem;
         for (int lane = 0; lane < 8; lane++) begin
           if (beat.strb[lane]) begin
             windows.check_write(b.id, addr + 32'(lane), cycle, beat.data[8*lane+:8]);
-            write_byte(addr + 32'(lane), beat.data[8*lane+:8]);
-          end
-        end
-        foreach (faults[f]) begin
-          if (!faults[f].is_read && !faults[f].fired && faults[f].id == b.id
-              && faults[f].addr == addr) begin
-            faults[f].fired = 1'b1;
-            faults[f].fire_cycle = cycle;
-            r.resp = faults[f].resp;
+            if (!drop) write_byte(addr + 32'(lane), beat.data[8*lane+:8]);
           end
         end
       end
-      r.due = cycle + longint'(range(cfg.wr_lat_min, cfg.wr_lat_max));
+      r.due = cycle + longint'(range(cfg.wr_lat_min, cfg.wr_lat_max)) + longint'(delay);
       b_q[b.id].push_back(r);
     end
   endfunction
@@ -337,6 +340,7 @@ class stn_tb_axi_mem;
     int id;
     bit [31:0] addr;
     bit [1:0] resp;
+    bit poison;
     if (r_active) return;
     if (!chance(cfg.r_valid_pct)) begin
       vif.rvalid <= 1'b0;
@@ -349,19 +353,13 @@ class stn_tb_axi_mem;
     end
     addr = r_q[id][0].addr + 32'(8 * r_q[id][0].beat);
     resp = RESP_OKAY;
-    foreach (faults[f]) begin
-      if (faults[f].is_read && !faults[f].fired && faults[f].id == id && faults[f].addr == addr)
-      begin
-        faults[f].fired = 1'b1;
-        faults[f].fire_cycle = cycle;
-        resp = faults[f].resp;
-      end
-    end
+    poison = 1'b0;
+    read_fault(id, r_q[id][0], resp, poison);
     r_active = 1'b1;
     r_id = id;
     vif.rvalid <= 1'b1;
     vif.rid <= stn_pkg::AXI_ID_W'(id);
-    vif.rdata <= words.exists(addr[31:3]) ? words[addr[31:3]] : '0;
+    vif.rdata <= (words.exists(addr[31:3]) ? words[addr[31:3]] : '0) ^ {64{poison}};
     vif.rresp <= resp;
     vif.rlast <= r_q[id][0].beat == r_q[id][0].beats - 1;
   endtask
@@ -372,6 +370,64 @@ class stn_tb_axi_mem;
     if (r_q[r_id][0].beat == r_q[r_id][0].beats) begin
       void'(r_q[r_id].pop_front());
       reads_open--;
+    end
+  endfunction
+
+  // ERROR RESPONSES
+  // A read fault answers the beat of its word, or with whole_burst every beat of the burst
+  // that holds it. A write fault answers the burst that covers its word. Each fault lets
+  // skip matches pass first and fires once.
+  function void read_fault(int id, stn_tb_rburst_t burst, inout bit [1:0] resp, inout bit poison);
+    bit [31:0] addr = burst.addr + 32'(8 * burst.beat);
+    foreach (faults[f]) begin
+      stn_tb_fault fault = faults[f];
+      bit          hit;
+      if (!fault.is_read || fault.id != id) continue;
+      if (fault.active) begin
+        hit = 1'b1;
+        if (burst.beat == burst.beats - 1) fault.active = 1'b0;
+      end else if (fault.fired) begin
+        continue;
+      end else if (fault.whole_burst) begin
+        hit = burst.beat == 0 && fault.addr >= burst.addr
+              && fault.addr < burst.addr + 32'(8 * burst.beats);
+      end else begin
+        hit = fault.addr == addr;
+      end
+      if (!hit) continue;
+      if (!fault.fired && fault.skip > 0) begin
+        fault.skip--;
+        continue;
+      end
+      if (!fault.fired) begin
+        fault.fired = 1'b1;
+        fault.fire_cycle = cycle;
+        fault.active = fault.whole_burst && burst.beats > 1;
+      end
+      resp = fault.resp;
+      poison |= fault.poison;
+    end
+  endfunction
+
+  function void write_fault(stn_tb_burst_t b, inout bit [1:0] resp, output bit drop,
+                           output int delay);
+    drop = 1'b0;
+    delay = 0;
+    foreach (faults[f]) begin
+      stn_tb_fault fault = faults[f];
+      if (fault.is_read || fault.fired || fault.id != b.id || fault.addr < b.addr
+          || fault.addr >= b.addr + 32'(8 * b.beats)) begin
+        continue;
+      end
+      if (fault.skip > 0) begin
+        fault.skip--;
+        continue;
+      end
+      fault.fired = 1'b1;
+      fault.fire_cycle = cycle;
+      resp = fault.resp;
+      drop |= fault.drop;
+      delay += fault.delay;
     end
   endfunction
 

@@ -19,5 +19,6 @@ package stn_tb_pkg;
   `include "stn_tb_limit_tests.svh"
   `include "stn_tb_reset_tests.svh"
   `include "stn_tb_host_tests.svh"
+  `include "stn_tb_error_tests.svh"
 
 endpackage
