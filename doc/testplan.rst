@@ -49,6 +49,8 @@ file                         contents
                              reads under load
 ``stn_tb_error_tests.svh``   AXI4 error responses on every stream
                              (``err_*``)
+``stn_tb_perf_tests.svh``    cycle counts at the ports against the memory
+                             latency (``perf_*``)
 ``stn_tb_report.svh``        cover-point counts, verdict and case lines
 ``stn_tb_pkg.sv``            package that includes the classes above
 ============================ ==================================================
@@ -385,6 +387,26 @@ test                         finding checks
                                      decoded back to the information bits
 ``latency_enc``              ---     K = 6,144 encode jobs at E = 18,444:
                                      CYCLES at most 26,000
+``perf_latency``             ---     back-to-back K = 6,144 jobs at E = 18,444
+                                     and Ncb = 18,528 (a first transmission,
+                                     then one block in rv 0, 2, 3, 1 and 0 on
+                                     one soft buffer), six iterations, CRC24A,
+                                     no stopping, on a memory that takes every
+                                     handshake at once with a read and write
+                                     latency of 16, 32, 64 and 128 cycles:
+                                     every job against the model, CYCLES
+                                     against the port times, and at most
+                                     26,000 cycles from the first LLR request
+                                     to the posting at 16, 32 and 64 cycles,
+                                     the latencies that eight outstanding
+                                     16-beat reads hide (section "Throughput
+                                     with a slow memory")
+``perf_backpressure``        ---     the same job set on the default memory
+                                     model and host, with random READY, VALID
+                                     and latency on every channel: every job
+                                     against the model and CYCLES against the
+                                     port times. The cycles are printed and
+                                     have no target
 ``reads_open8``              ---     an encode job of K = 6,144 beside a
                                      combining decode job, in both ring orders,
                                      with ARREADY always high and a read latency
@@ -1006,6 +1028,84 @@ reached by this block.
 The other findings are checked outside this testbench as well. DR3 and DR4
 have the formal proofs, DR7 the assertions of the RAM wrappers, DR8 the
 counter check of every job and DR9 ``make energy``.
+
+Throughput with a slow memory
+-----------------------------
+
+The throughput target of the requirements (at most 26,000 cycles from the
+first LLR fetch to completion for K = 6,144 at six full iterations with
+stopping disabled, with the DMA traffic of adjacent jobs overlapped) names
+no memory latency. ``make latency`` measures it on a memory with a read
+latency of 8 cycles and a write latency of 4, and ``perf_latency`` measures
+it from the ports on slower memories.
+
+The latency that the read stream can hide follows from the interface note.
+At most eight read bursts of at most 16 beats are outstanding, so 128 beats
+can be in flight. At 8 bytes per cycle one beat arrives every cycle, and a
+burst holds one of the eight places from its address to its last beat, that
+is for the read latency L and then its own 16 beats. The eight places keep
+one beat a cycle coming while 8 x 16 >= L + 16, so up to L = 112 cycles. We
+therefore judge the target at 16, 32 and 64 cycles, and 128 cycles is
+reported as a measured figure only. Note that nothing hides the latency of
+the first read of a load or of the last write responses of the load and of
+the output, so each job pays about three latencies in full.
+
+The memory model takes every handshake at once, returns the first beat of a
+read burst L cycles after its address handshake and answers a write burst L
+cycles after its last beat (``stn_tb_mem_cfg::set_latency``). Every job has
+its interrupt bit set and the consumer clears each completion before the next
+one is posted, so each posting shows at the ports as a rise of ``o_irq`` one
+cycle later. A job is measured from the first cycle with ARVALID on its LLR
+buffer to its posting. CYCLES must lie within one cycle of the span from that
+request to the last decoded-bit write response and of the posting, and it
+equals the port figure in every run so far. The jobs have a fixed 24-bit CRC,
+because the CRC sweeps change the figure. A first version of the test drew
+the CRC length and found jobs with a CRC 19,918 cycles apart and jobs without
+one 19,145 cycles apart. The log prints, for each job, the cycles at the
+ports, CYCLES, the load (to the later of its last LLR beat and its last
+soft-buffer write response), the most read bursts open during the load, the
+output span and the distance from the posting of the job ahead.
+
+Seeds 1 and 2 gave these figures (``dv/tb/run_list.sh`` plusargs, six jobs a
+point, cycles from the first LLR request to the posting):
+
+=========== ================ ================ ================ ======
+L (cycles)  first            retransmissions  loads, first and target
+            transmissions                     retransmission
+=========== ================ ================ ================ ======
+16          23,405 to 23,592 25,211 to 25,221 3,024 to 3,135,  26,000
+                                              4,683 to 4,710
+32          23,468 to 23,608 25,227 to 25,237 3,126 to 3,183,  26,000
+                                              4,715 to 4,744
+64          24,015 to 24,075 25,269 to 25,855 3,645 to 3,768,  26,000
+                                              4,813 to 4,830
+128         25,962 to 26,154 26,662 to 26,798 5,516 to 5,777,  none
+                                              6,256 to 6,331
+random      23,911 to 24,309 26,099 to 26,385 3,393 to 3,986,  none
+                                              5,768 to 5,927
+=========== ================ ================ ================ ======
+
+The last row is ``perf_backpressure``, with random handshakes. The target
+holds at 16, 32 and 64 cycles, with 145 cycles to spare at 64. The worst job
+there is the first retransmission behind a first transmission, and the next
+two come 293 and 586 cycles lower. Up to 64 cycles the postings of a steady
+run are 19,918 cycles apart at every latency, so the memory does not set the
+pace, and the slower loads only lengthen each job. At 128 cycles every
+retransmission misses 26,000.
+
+A first transmission never had more than five read bursts open, because
+its only read stream is the LLR stream and a burst is issued only when the
+stream has room for all its beats. At 64 cycles its load is 550 to 630
+cycles longer than at 16, so this stream alone does not hide a latency that
+eight outstanding bursts would. A retransmission reads the LLR and
+soft-buffer streams together and reaches eight bursts open. Its load grows
+by about 120 cycles, two latencies. Both loads exceed their budgets of 3,200 and
+4,800 cycles at 64 (rate recovery note).
+
+``perf_latency`` takes ``+PERF_LATENCY`` with a list of latencies
+(``+PERF_LATENCY=16,64``), by default 16, 32, 64 and 128. It took about
+85 seconds on seed 1 and ``perf_backpressure`` about 25, on a machine
+running three layout jobs.
 
 Cover points
 ------------

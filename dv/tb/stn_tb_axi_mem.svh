@@ -23,6 +23,15 @@ class stn_tb_mem_cfg;
     wr_lat_max = 4;
   endfunction
 
+  // A slow system memory: every handshake at once, one latency for reads and writes
+  function void set_latency(int cycles);
+    set_fast();
+    rd_lat_min = cycles;
+    rd_lat_max = cycles;
+    wr_lat_min = cycles;
+    wr_lat_max = cycles;
+  endfunction
+
   function void set_write_backpressure();
     w_ready_pct = 8;
     aw_ready_pct = 30;

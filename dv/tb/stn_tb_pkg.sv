@@ -20,5 +20,6 @@ package stn_tb_pkg;
   `include "stn_tb_reset_tests.svh"
   `include "stn_tb_host_tests.svh"
   `include "stn_tb_error_tests.svh"
+  `include "stn_tb_perf_tests.svh"
 
 endpackage

@@ -8,7 +8,7 @@ module stn_tb_top;
   logic       clk;
   longint     max_cycles;
   stn_tb_env  env;
-  stn_tb_error_tests tests;
+  stn_tb_perf_tests tests;
 
   stn_tb_axil_if axil (.i_clk(clk));
   stn_tb_axi_if axi (.i_clk(clk));

@@ -136,6 +136,10 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | K = 6,144, six iterations, stopping off, first LLR fetch to completion, back-to-back jobs | 22,645 to 23,580 cycles | at most 26,000 | `make latency` |
 | the same for back-to-back HARQ retransmissions (E = 18,444) | 22,620 to 24,432 cycles | at most 26,000 | `make latency` |
 | steady-state spacing of first transmissions | 19,919 cycles | | `make latency` |
+| K = 6,144, six iterations, stopping off, first LLR request to posting at the ports, back-to-back first transmissions and retransmissions (E = 18,444, Ncb = 18,528), read and write latency of 16, 32 and 64 cycles | 23,405 to 25,221, 23,468 to 25,237 and 24,015 to 25,855 cycles | at most 26,000 | `make test-top` (`perf_latency`) |
+| the same at 128 cycles, beyond the 112 cycles that eight outstanding 16-beat reads hide | 25,962 to 26,798 cycles | | `make test-top` (`perf_latency`) |
+| the same with random ready, valid and latency on every channel | 23,911 to 26,385 cycles | | `make test-top` (`perf_backpressure`) |
+| first-transmission and retransmission loads at the ports at a latency of 64 cycles | 3,645 to 3,768 and 4,813 to 4,830 cycles | budgets of at most 3,200 and 4,800 | `make test-top` (`perf_latency`) |
 | half-iteration at K = 6,144, start to start | 1,585 cycles (W + 49) | budget of at most W + 64 | `make test-sched` |
 | SISO first input to done at K = 6,144, early state decision on and off | 1,580 cycles (W + 44) | | `make test-siso` |
 | first-transmission load at K = 6,144 (E = 18,444) | 3,146 cycles | budget of at most 3,200 | `make test-ratedm` |
@@ -364,5 +368,15 @@ the accuracy note, and the mutant table in the mutant note.
   on a proof.
 - The HARQ load budget of 4,800 cycles has about 2% slack, measured with a
   one-cycle memory model.
+- On a memory with a read and write latency of 64 cycles (`perf_latency`)
+  the K = 6,144 jobs meet the throughput target with 145 cycles to spare
+  (25,855 cycles), and both loads exceed their budgets (3,645 to 3,768 cycles
+  for a first transmission against 3,200, 4,813 to 4,830 for a retransmission
+  against 4,800). A first transmission never has more than five read bursts
+  open, so its LLR stream alone does not hide a latency that eight
+  outstanding bursts would. At 128 cycles, beyond the 112 cycles that eight
+  16-beat bursts can hide at 8 bytes per cycle, retransmissions take up to
+  26,798 cycles and miss the target (test plan, section "Throughput with a
+  slow memory").
 - The DROPPED access counter depends on when the CRC verdict arrives, so the
   scoreboard checks it against a bound only.
