@@ -393,14 +393,17 @@ test                         finding checks
                                      one soft buffer), six iterations, CRC24A,
                                      no stopping, on a memory that takes every
                                      handshake at once with a read and write
-                                     latency of 16, 32, 64 and 128 cycles:
+                                     latency of 8, 16, 32, 64 and 128 cycles:
                                      every job against the model, CYCLES
                                      against the port times, and at most
                                      26,000 cycles from the first LLR request
-                                     to the posting at 16, 32 and 64 cycles,
-                                     the latencies that eight outstanding
-                                     16-beat reads hide (section "Throughput
-                                     with a slow memory")
+                                     to the posting at 8 to 64 cycles, which
+                                     eight outstanding 16-beat reads hide
+                                     (section "Throughput with a slow memory")
+``perf_latency_edge``        ---     the same at 96, 104 and 112 cycles, near
+                                     the largest latency those reads hide,
+                                     with the target judged at all three
+                                     (known issue)
 ``perf_backpressure``        ---     the same job set on the default memory
                                      model and host, with random READY, VALID
                                      and latency on every channel: every job
@@ -1036,8 +1039,8 @@ The throughput target of the requirements (at most 26,000 cycles from the
 first LLR fetch to completion for K = 6,144 at six full iterations with
 stopping disabled, with the DMA traffic of adjacent jobs overlapped) names
 no memory latency. ``make latency`` measures it on a memory with a read
-latency of 8 cycles and a write latency of 4, and ``perf_latency`` measures
-it from the ports on slower memories.
+latency of 8 cycles and a write latency of 4, and ``perf_latency`` and
+``perf_latency_edge`` measure it from the ports on slower memories.
 
 The latency that the read stream can hide follows from the interface note.
 At most eight read bursts of at most 16 beats are outstanding, so 128 beats
@@ -1045,10 +1048,14 @@ can be in flight. At 8 bytes per cycle one beat arrives every cycle, and a
 burst holds one of the eight places from its address to its last beat, that
 is for the read latency L and then its own 16 beats. The eight places keep
 one beat a cycle coming while 8 x 16 >= L + 16, so up to L = 112 cycles. We
-therefore judge the target at 16, 32 and 64 cycles, and 128 cycles is
-reported as a measured figure only. Note that nothing hides the latency of
-the first read of a load or of the last write responses of the load and of
-the output, so each job pays about three latencies in full.
+therefore judge the target at every latency up to 112 cycles (8, 16, 32 and
+64 in ``perf_latency``, 96, 104 and 112 in ``perf_latency_edge``), and 128
+cycles is reported as a measured figure only. Note that nothing hides the
+latency of the first read of a load or of the last write responses of the
+load and of the output, so each job pays a few latencies in full. The
+interface note does not say how much room each read stream has, so it does
+not promise that one stream, or the two of a combining load, can use all
+eight places.
 
 The memory model takes every handshake at once, returns the first beat of a
 read burst L cycles after its address handshake and answers a write burst L
@@ -1058,54 +1065,74 @@ one is posted, so each posting shows at the ports as a rise of ``o_irq`` one
 cycle later. A job is measured from the first cycle with ARVALID on its LLR
 buffer to its posting. CYCLES must lie within one cycle of the span from that
 request to the last decoded-bit write response and of the posting, and it
-equals the port figure in every run so far. The jobs have a fixed 24-bit CRC,
-because the CRC sweeps change the figure. A first version of the test drew
-the CRC length and found jobs with a CRC 19,918 cycles apart and jobs without
-one 19,145 cycles apart. The log prints, for each job, the cycles at the
-ports, CYCLES, the load (to the later of its last LLR beat and its last
-soft-buffer write response), the most read bursts open during the load, the
-output span and the distance from the posting of the job ahead.
+equals the port figure in every run so far. A first version of the test took
+the completion as the arrival three cycles before the rise (interface note,
+section "Interrupt and halt"), and this check failed on every job by two
+cycles. The jobs have a fixed 24-bit CRC, because the CRC sweeps
+change the figure. A first version of the test drew the CRC length and found
+jobs with a CRC posted 19,918 cycles apart and jobs without one 19,145
+cycles apart. The log prints, for each job, the cycles at the ports, CYCLES,
+the load (to the later of its last LLR beat and its last soft-buffer write
+response), the most read bursts open during the load, the output span and
+the distance from the posting of the job ahead.
 
-Seeds 1 and 2 gave these figures (``dv/tb/run_list.sh`` plusargs, six jobs a
-point, cycles from the first LLR request to the posting):
+Seed 1 gave these figures (``dv/tb/run_list.sh`` plusargs, six jobs a point,
+cycles from the first LLR request to the posting):
 
 =========== ================ ================ ================ ======
 L (cycles)  first            retransmissions  loads, first and target
             transmissions                     retransmission
 =========== ================ ================ ================ ======
-16          23,405 to 23,592 25,211 to 25,221 3,024 to 3,135,  26,000
-                                              4,683 to 4,710
-32          23,468 to 23,608 25,227 to 25,237 3,126 to 3,183,  26,000
-                                              4,715 to 4,744
-64          24,015 to 24,075 25,269 to 25,855 3,645 to 3,768,  26,000
-                                              4,813 to 4,830
-128         25,962 to 26,154 26,662 to 26,798 5,516 to 5,777,  none
-                                              6,256 to 6,331
-random      23,911 to 24,309 26,099 to 26,385 3,393 to 3,986,  none
-                                              5,768 to 5,927
+8           23,422 to 23,577 25,213           3,080 to 3,111,  26,000
+                                              4,667 to 4,691
+16          23,436 to 23,592 25,221           3,094 to 3,135,  26,000
+                                              4,683 to 4,703
+32          23,468 to 23,608 25,237           3,126 to 3,183,  26,000
+                                              4,715 to 4,749
+64          24,016 to 24,075 25,264 to 25,855 3,646 to 3,768,  26,000
+                                              4,813 to 4,833
+96          24,848 to 24,967 25,594           4,441 to 4,635,  26,000
+                                              5,024 to 5,117
+104         25,056 to 25,234 25,895 to 26,189 4,649 to 4,887,  26,000
+                                              5,282 to 5,362
+112         25,351 to 25,503 26,197 to 26,489 4,936 to 5,148,  26,000
+                                              5,556 to 5,676
+128         25,953 to 26,155 26,638 to 26,798 5,521 to 5,779,  none
+                                              6,213 to 6,351
+random      23,911 to 24,274 26,133 to 26,385 3,449 to 3,921,  none
+                                              5,846 to 5,902
 =========== ================ ================ ================ ======
 
-The last row is ``perf_backpressure``, with random handshakes. The target
-holds at 16, 32 and 64 cycles, with 145 cycles to spare at 64. The worst job
-there is the first retransmission behind a first transmission, and the next
-two come 293 and 586 cycles lower. Up to 64 cycles the postings of a steady
-run are 19,918 cycles apart at every latency, so the memory does not set the
-pace, and the slower loads only lengthen each job. At 128 cycles every
-retransmission misses 26,000.
+The last row is ``perf_backpressure``, seed 1, with random handshakes (seed
+2 gave 23,948 to 26,378). The target holds up to 96 cycles, with 145 cycles
+to spare at 64 and 406 at 96, and is missed at 104 and 112 cycles, which the
+eight outstanding reads could hide, so ``perf_latency_edge`` is a known
+issue. The worst job of a point is the first retransmission behind a first
+transmission, and the later ones come lower in steps of about 293 cycles.
+The postings of a steady run are 19,918 cycles apart at every latency up to
+112, so the memory does not set the pace, and the slower loads only lengthen
+each job.
 
 A first transmission never had more than five read bursts open, because
 its only read stream is the LLR stream and a burst is issued only when the
-stream has room for all its beats. At 64 cycles its load is 550 to 630
-cycles longer than at 16, so this stream alone does not hide a latency that
+stream has room for all its beats. At 64 cycles its load is 570 to 660
+cycles longer than at 8, so this stream alone does not hide a latency that
 eight outstanding bursts would. A retransmission reads the LLR and
 soft-buffer streams together and reaches eight bursts open. Its load grows
-by about 120 cycles, two latencies. Both loads exceed their budgets of 3,200 and
-4,800 cycles at 64 (rate recovery note).
+by about 150 cycles from 8 to 64 cycles, close to the two latencies that
+nothing hides, but by 610 to 700 at 104 and 890 to 1,010 at 112, so the
+two streams together fall below one beat a cycle well before the bound of
+the arithmetic. Both loads exceed their budgets of 3,200 and 4,800 cycles
+from 64 cycles on (rate recovery note).
 
-``perf_latency`` takes ``+PERF_LATENCY`` with a list of latencies
-(``+PERF_LATENCY=16,64``), by default 16, 32, 64 and 128. It took about
-85 seconds on seed 1 and ``perf_backpressure`` about 25, on a machine
-running three layout jobs.
+The 24-bit CRC costs the back-to-back jobs about 780 cycles each. At 8
+cycles the retransmissions take 25,213 cycles, against 24,432 in ``make
+latency``, whose seed draws no CRC for its HARQ chain.
+
+``perf_latency`` and ``perf_latency_edge`` take ``+PERF_LATENCY`` with their
+own list of latencies (``+PERF_LATENCY=16,64``). On seed 1 they took 79 and
+47 CPU seconds and ``perf_backpressure`` 16, with two runs at a time on a
+machine running three layout jobs (wall times of 436, 262 and 88 seconds).
 
 Cover points
 ------------

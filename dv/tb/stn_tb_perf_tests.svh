@@ -33,7 +33,8 @@ class stn_tb_perf_tests extends stn_tb_error_tests;
 
   virtual task run(string name);
     case (name)
-      "perf_latency": perf_latency();
+      "perf_latency": perf_latency("8,16,32,64,128");
+      "perf_latency_edge": perf_latency("96,104,112");
       "perf_backpressure": perf_backpressure();
       default: super.run(name);
     endcase
@@ -239,12 +240,11 @@ class stn_tb_perf_tests extends stn_tb_error_tests;
   endtask
 
   // LATENCY POINTS
-  // +PERF_LATENCY lists the read latencies, 16, 32, 64 and 128 by default
-  task perf_latency();
-    string     spec;
+  // +PERF_LATENCY replaces the test's list of read latencies
+  task perf_latency(string spec);
     int        points[$];
     stn_tb_job list[$];
-    if (!$value$plusargs("PERF_LATENCY=%s", spec)) spec = "16,32,64,128";
+    void'($value$plusargs("PERF_LATENCY=%s", spec));
     perf_points(spec, points);
     env.host.max_delay = 0;
     env.poll_gap = 0;

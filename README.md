@@ -136,10 +136,11 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | K = 6,144, six iterations, stopping off, first LLR fetch to completion, back-to-back jobs | 22,645 to 23,580 cycles | at most 26,000 | `make latency` |
 | the same for back-to-back HARQ retransmissions (E = 18,444) | 22,620 to 24,432 cycles | at most 26,000 | `make latency` |
 | steady-state spacing of first transmissions | 19,919 cycles | | `make latency` |
-| K = 6,144, six iterations, stopping off, first LLR request to posting at the ports, back-to-back first transmissions and retransmissions (E = 18,444, Ncb = 18,528), read and write latency of 16, 32 and 64 cycles | 23,405 to 25,221, 23,468 to 25,237 and 24,015 to 25,855 cycles | at most 26,000 | `make test-top` (`perf_latency`) |
-| the same at 128 cycles, beyond the 112 cycles that eight outstanding 16-beat reads hide | 25,962 to 26,798 cycles | | `make test-top` (`perf_latency`) |
-| the same with random ready, valid and latency on every channel | 23,911 to 26,385 cycles | | `make test-top` (`perf_backpressure`) |
-| first-transmission and retransmission loads at the ports at a latency of 64 cycles | 3,645 to 3,768 and 4,813 to 4,830 cycles | budgets of at most 3,200 and 4,800 | `make test-top` (`perf_latency`) |
+| K = 6,144, six iterations, stopping off, 24-bit CRC, first LLR request to posting at the ports, back-to-back first transmissions and retransmissions (E = 18,444, Ncb = 18,528), read and write latency of 8, 16, 32 and 64 cycles | 23,422 to 25,213, 23,436 to 25,221, 23,468 to 25,237 and 24,016 to 25,855 cycles | at most 26,000 | `make test-top` (`perf_latency`) |
+| the same at 96, 104 and 112 cycles, up to the 112 cycles that eight outstanding 16-beat reads hide | 24,848 to 25,594, 25,056 to 26,189 and 25,351 to 26,489 cycles (missed at 104 and 112) | at most 26,000 | `make test-top` (`perf_latency_edge`) |
+| the same at 128 cycles, beyond what the eight reads hide | 25,953 to 26,798 cycles | | `make test-top` (`perf_latency`) |
+| the same with random ready, valid and latency on every channel | 23,911 to 26,385 cycles (seed 1), 23,948 to 26,378 (seed 2) | | `make test-top` (`perf_backpressure`) |
+| first-transmission and retransmission loads at the ports at a latency of 64 cycles | 3,646 to 3,768 and 4,813 to 4,833 cycles | budgets of at most 3,200 and 4,800 | `make test-top` (`perf_latency`) |
 | half-iteration at K = 6,144, start to start | 1,585 cycles (W + 49) | budget of at most W + 64 | `make test-sched` |
 | SISO first input to done at K = 6,144, early state decision on and off | 1,580 cycles (W + 44) | | `make test-siso` |
 | first-transmission load at K = 6,144 (E = 18,444) | 3,146 cycles | budget of at most 3,200 | `make test-ratedm` |
@@ -368,15 +369,20 @@ the accuracy note, and the mutant table in the mutant note.
   on a proof.
 - The HARQ load budget of 4,800 cycles has about 2% slack, measured with a
   one-cycle memory model.
-- On a memory with a read and write latency of 64 cycles (`perf_latency`)
-  the K = 6,144 jobs meet the throughput target with 145 cycles to spare
-  (25,855 cycles), and both loads exceed their budgets (3,645 to 3,768 cycles
-  for a first transmission against 3,200, 4,813 to 4,830 for a retransmission
-  against 4,800). A first transmission never has more than five read bursts
-  open, so its LLR stream alone does not hide a latency that eight
-  outstanding bursts would. At 128 cycles, beyond the 112 cycles that eight
-  16-beat bursts can hide at 8 bytes per cycle, retransmissions take up to
-  26,798 cycles and miss the target (test plan, section "Throughput with a
-  slow memory").
+- `perf_latency_edge` fails. On a memory with a read and write latency of
+  104 or 112 cycles, which eight outstanding 16-beat reads can hide at 8
+  bytes per cycle (8 x 16 >= L + 16), back-to-back K = 6,144
+  retransmissions with a 24-bit CRC take up to 26,189 and 26,489 cycles
+  against the target of 26,000. Their load grows by 610 to 1,010 cycles over
+  the load at 8 cycles, so the LLR and soft-buffer streams together fall
+  below one beat a cycle. A first transmission never has more than five
+  read bursts open, so its LLR stream alone does not hide even 64 cycles.
+  The target holds up to 96 cycles (25,594), with 145 cycles to spare at 64,
+  and both loads exceed their budgets of 3,200 and 4,800 cycles from 64
+  cycles on (test plan, section "Throughput with a slow memory").
+- The retransmission figure of `make latency` (up to 24,432 cycles) is for
+  jobs without a CRC, which its seed draws for the HARQ chain. With a 24-bit
+  CRC, back-to-back retransmissions of the same shape take 25,213 cycles on a
+  memory with a read and write latency of 8 cycles (`perf_latency`).
 - The DROPPED access counter depends on when the CRC verdict arrives, so the
   scoreboard checks it against a bound only.
