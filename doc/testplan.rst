@@ -395,7 +395,7 @@ test                         finding checks
                                      handshake at once with a read and write
                                      latency of 8, 16, 32, 64 and 128 cycles:
                                      every job against the model, CYCLES
-                                     against the port times, and at most
+                                     equal to the port figure, and at most
                                      26,000 cycles from the first LLR request
                                      to the posting at 8 to 64 cycles, which
                                      eight outstanding 16-beat reads hide
@@ -407,8 +407,8 @@ test                         finding checks
 ``perf_backpressure``        ---     the same job set on the default memory
                                      model and host, with random READY, VALID
                                      and latency on every channel: every job
-                                     against the model and CYCLES against the
-                                     port times. The cycles are printed and
+                                     against the model and CYCLES equal to the
+                                     port figure. The cycles are printed and
                                      have no target
 ``reads_open8``              ---     an encode job of K = 6,144 beside a
                                      combining decode job, in both ring orders,
@@ -1063,18 +1063,18 @@ cycles after its last beat (``stn_tb_mem_cfg::set_latency``). Every job has
 its interrupt bit set and the consumer clears each completion before the next
 one is posted, so each posting shows at the ports as a rise of ``o_irq`` one
 cycle later. A job is measured from the first cycle with ARVALID on its LLR
-buffer to its posting. CYCLES must lie within one cycle of the span from that
-request to the last decoded-bit write response and of the posting, and it
-equals the port figure in every run so far. A first version of the test took
-the completion as the arrival three cycles before the rise (interface note,
-section "Interrupt and halt"), and this check failed on every job by two
-cycles. The jobs have a fixed 24-bit CRC, because the CRC sweeps
-change the figure. A first version of the test drew the CRC length and found
-jobs with a CRC posted 19,918 cycles apart and jobs without one 19,145
-cycles apart. The log prints, for each job, the cycles at the ports, CYCLES,
-the load (to the later of its last LLR beat and its last soft-buffer write
-response), the most read bursts open during the load, the output span and
-the distance from the posting of the job ahead.
+buffer to the cycle before that rise, and CYCLES must equal this figure,
+because the interface note defines it so for the oldest unposted job
+(section "Completion"). A first version of the test took the completion as
+the arrival three cycles before the rise (section "Interrupt and halt"), and
+CYCLES came out two cycles above its figure on every job. The jobs have a
+fixed 24-bit CRC, because the CRC sweeps change the figure. A first version
+of the test drew the CRC length and found jobs with a CRC posted 19,918
+cycles apart and jobs without one 19,145 cycles apart. The log prints, for
+each job, the cycles at the ports, CYCLES, the load (to the later of its
+last LLR beat and its last soft-buffer write response), the most read bursts
+open during the load, the output span and the distance from the posting of
+the job ahead.
 
 Seed 1 gave these figures (``dv/tb/run_list.sh`` plusargs, six jobs a point,
 cycles from the first LLR request to the posting):

@@ -174,14 +174,15 @@ class stn_tb_perf_tests extends stn_tb_error_tests;
     end
   endtask
 
-  // Cycles from the first LLR request to the posting, one cycle before the o_irq rise that
-  // it causes, -1 if not seen
+  // Cycles from the first LLR request to the cycle before the o_irq rise that the posting
+  // causes, which is how the interface note defines CYCLES for the oldest unposted job. -1 if
+  // not seen.
   function longint perf_port_cycles(stn_tb_job j);
     if (!perf_request.exists(j.num) || !perf_irq_rise.exists(j.num)) return -1;
     return perf_irq_rise[j.num] - IRQ_AFTER_POSTING - perf_request[j.num];
   endfunction
 
-  // One line per job, CYCLES against the port times. Returns the worst of both figures.
+  // One line per job, CYCLES against the port figure. Returns the worst of both.
   function longint perf_report(stn_tb_job list[$], string point);
     int     fd = latency_file == "" ? 0 : $fopen(latency_file, "a");
     longint worst = 0;
@@ -199,10 +200,7 @@ class stn_tb_perf_tests extends stn_tb_error_tests;
         continue;
       end
       low = perf_out_response[j.num] - perf_request[j.num];
-      if (cycles < low - 1 || cycles > port + 1) begin
-        stn_tb_report::fail(j.num, "CYCLES against the ports", $sformatf("%0d to %0d", low - 1,
-                            port + 1), $sformatf("%0d", cycles));
-      end
+      stn_tb_report::check_int(j.num, "CYCLES against the ports", port, cycles);
       load = perf_llr_last[j.num];
       if (perf_sb_response.exists(j.num) && perf_sb_response[j.num] > load) begin
         load = perf_sb_response[j.num];
