@@ -85,13 +85,6 @@ ifeq ($(STN_TOP),stn_siso)
 export HOLD_SLACK_MARGIN = 0.4
 endif
 
-# The routed stn_csr failed hold by 0.06 ns at the slow corner on the write
-# data of its ring macro, whose hold time there is 0.83 ns, behind delay cells
-# that the repair had sized for 0.2 ns of margin. It aims 0.4 ns past zero too.
-ifeq ($(STN_TOP),stn_csr)
-export HOLD_SLACK_MARGIN = 0.4
-endif
-
 # The first global route of stn_llrmem ended with 78 overflowed edges, all in the
 # channels at the pin edges of its 56 macros. A 40 um halo widens those channels.
 ifeq ($(STN_TOP),stn_llrmem)
