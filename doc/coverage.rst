@@ -207,8 +207,8 @@ Results
 -------
 
 ``make coverage`` passed inside the ``.ci/run`` of the README, section
-"Running the checks", with the regression of 104 runs and the unit tests
-(135 coverage files). The figures are from ``build/coverage/report.txt``:
+"Running the checks", with the regression of 118 runs and the unit tests
+(149 coverage files). The figures are from ``build/coverage/report.txt``:
 
 ======== ================= ======== ================= ========
 unit     lines             %        branches          %
@@ -275,7 +275,7 @@ point                                cover point or exclusion
   a required case of ``make test-stop``.
 
 The arm of ``stn_sched_load.sv`` 154 that keeps the margin at 7 is held by
-``margin_held_at_max`` as well. The cover-point check of the run read the 223
+``margin_held_at_max`` as well. The cover-point check of the run read the 271
 points of ``dv/tests/cases/cover_points.list``, and every point had hits.
 
 An earlier run of the target alone took 8 minutes of wall time (``make -j3

@@ -401,7 +401,7 @@ The seed 1, latency and timing rows below were run on the RTL with the
 registered memory ports of the engine. The seed 2 row and the two top-level
 rows come from earlier runs, the top-level ones while the regression list
 held 50 runs. ``make test-siso`` on both seeds and ``make test-top`` on its
-104 runs pass in the CI run given in the README, section "Running the checks".
+118 runs pass (one listed known issue fails as listed) in the CI run given in the README, section "Running the checks".
 
 .. list-table::
    :header-rows: 1

@@ -574,7 +574,8 @@ registered memory ports, passed all 37 rows again, and its per-row outcomes
 are not given here. In the ``.ci/run`` of the concurrent twins of the
 ``stn_sched`` rules, 36 rows gave the outcomes of the table and M21 was cut
 by the 1,200 s limit behind three layouts. Run again alone, M21 was killed by
-an assertion in 546 s.
+an assertion in 546 s. The CI run of the README, section "Running
+the checks", passed all 37 rows again.
 
 In every row the build took more than 90% of the time. Verilator flattens the
 design into a few large C++ files of the model's root, every mutation changes

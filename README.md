@@ -111,15 +111,11 @@ because the mutant runner follows moved lines through the history.
 `PDK_ROOT` must name the folder that holds `ihp-sg13g2`, because `make test`
 reads the SG13G2 SRAM models for the RAM wrapper test. Verilator's C++
 objects are cached by ccache in `build/ccache`, and `make OBJCACHE=` builds
-without it. On an eight-core machine with three layouts running beside it,
-`.ci/run` ran for 44 minutes on a clean clone with an empty HOME. Lint, test
-with 104 top-level runs, elab, coverage (223 cover points), the 23 formal
-tasks with the four deliberate formal bugs and 36 of the 37 mutant rows
-passed. The unit test of mutant M21 was cut by the runner's 1,200 s limit,
-because its build waited 15 minutes behind the layouts, so that run failed.
-Run again alone afterwards (`dv/mutants/run.sh` on that row, with the
-layouts still running), M21 was killed by an assertion in 546 s, so every
-row has the outcome of the mutant note.
+without it. On an eight-core machine with two to three layouts running
+beside it, `.ci/run` ran for 26 minutes on a clean clone with an empty HOME.
+Lint, test (118 top-level runs, of which the one listed known issue failed
+as listed), elab, coverage (271 cover points), the 23 formal tasks with the
+four deliberate formal bugs and all 37 mutant rows passed.
 
 Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 `make esd-study`, `make esd-loss`, `make iter-study`, `make energy`,
@@ -359,10 +355,6 @@ the accuracy note, and the mutant table in the mutant note.
 - The netlist test replays the inputs that the class-based testbench gave the
   RTL instead of running that testbench on the netlist, because a Verilator
   build of the netlist did not finish its front end in 43 minutes.
-- `.ci/run` took 36 minutes against the aim of half an hour, measured with
-  three layouts running on the same machine. The mutant rows, each of which
-  rebuilds its unit testbench, and the coverage rebuild of the unit
-  testbenches take most of it.
 - Two mutants are waived with reasons (`dv/mutants/waivers.tsv`). The
   neighbour-beta held flag of `stn_siso` was removed as redundant, because
   the engines run in lockstep. This rests on simulation and an assertion, not
