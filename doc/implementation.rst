@@ -494,13 +494,13 @@ corner report on the current RTL.
      - 39%
      - pass
    * - ``stn_qpp``
-     -
-     -
-     -
-     -
-     -
-     -
-     - no figures on the current RTL
+     - 2.533, 7.729
+     - 0.423, 0.164
+     - 0, 0
+     - 0, 0
+     - 23,289, 0
+     - 35%
+     - pass
    * - ``stn_enc``
      - 3.056, 5.275
      - 0.109, 0.046
@@ -678,14 +678,20 @@ repaired routes each time (1,498, 155, 99, 0 and 88, 11, 8, 0).
 
 ``syn/orfs/ties.tcl`` and the capacitance margin of 40% (see the settings
 above) were added for these two, and the second run passes with them.
-``stn_qpp`` (``make pnr UNIT=stn_qpp``, two threads, with the tie-cell
-script) did not finish in the session. Its global route had no overflow, and
-its antenna repair inserted 114 jumpers and 4 diodes (103 violations, then 3
-and none). The detailed router was in its fourth iteration about 3 h 30 min after
-the start, with 20,009, 11,017 and 10,139 violations after the first three
-(about one for every two of its 23,229 nets after the first). ``stn_csr``,
-``stn_ratedm`` and ``stn_dma`` have passed the port-path check but were not
-laid out on the current RTL.
+``stn_qpp`` passes, with no slew or capacitance violation left. Its
+synthesis, placement, clock tree and global route took 25 min with two
+threads in an earlier run, and ``make pnr UNIT=stn_qpp`` went on from that
+global route with three threads for 2 h 37 min to the end, with the tie-cell
+script. The global route had no overflow, and its antenna repair inserted
+114 jumpers and 4 diodes (103 violations, then 3 and none). The detailed
+router reached zero violations in eight iterations (20,009, 11,017, 10,139,
+898, 30, 2, 2, 0), about one violation for every two of its 23,229 nets after
+the first. One round of antenna repair then put 19 diodes on 14 violations,
+the router cleared the repaired routes in four iterations (361, 56, 28, 0),
+and the final antenna check found no violation.
+
+``stn_csr``, ``stn_ratedm`` and ``stn_dma`` have passed the port-path check
+but have no finished layout on the current RTL.
 
 Before layout, ``make timing`` finds 288 slew violations, all at the
 bit-mask inputs (``A_BM``) of ``stn_llrmem``. The 86 at the address inputs of

@@ -26,12 +26,12 @@ manager. Encode jobs share the ring and run beside the decoder.
 
 This is release 0.9, and the `VERSION` register reads 0x00000009. Release 1.0
 waits for the unit layouts. Of the nine layout units (`stn_esd` is laid out
-inside `stn_siso`), `stn_enc`, `stn_sched` and `stn_llrmem` have passed `make
-pnr` on the final RTL. `stn_siso` fails its second layout of the final RTL,
-with the macros on the core edges, on one hold path and three slew and
-capacitance violations at SRAM macro pins, `stn_stop` has no
-finished layout of the final RTL, and `stn_qpp`, `stn_csr`, `stn_ratedm` and
-`stn_dma` have not passed one yet (see the known issues). The `stn_sched`
+inside `stn_siso`), `stn_enc`, `stn_sched`, `stn_llrmem` and `stn_qpp` have
+passed `make pnr` on the final RTL. `stn_siso` fails its second layout of the
+final RTL, with the macros on the core edges, on one hold path and three slew
+and capacitance violations at SRAM macro pins, `stn_stop` has no finished
+layout of the final RTL, and `stn_csr`, `stn_ratedm` and `stn_dma` have not
+passed one yet (see the known issues). The `stn_sched`
 sources changed after its layout only in assertions inside `ifndef
 SYNTHESIS`, so its netlist is the one laid out. Every feature is built, and
 no data corruption or hang is known.
@@ -165,6 +165,7 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | `stn_enc` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 3.056 and 5.275 ns, 0.109 and 0.046 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_enc` |
 | `stn_sched` layout on the final RTL, the same figures | 3.300 and 5.077 ns, 0.426 and 0.183 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_sched` |
 | `stn_llrmem` layout on the final RTL, the same figures | 1.300 and 4.197 ns, 0.275 and 0.133 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_llrmem` |
+| `stn_qpp` layout on the final RTL, the same figures | 2.533 and 7.729 ns, 0.423 and 0.164 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_qpp` |
 | `stn_siso` layout on the RTL before the registered memory ports, the same figures | 4.536 and 8.825 ns, -0.089 and -0.035 ns, 0, 0, 17 and 29 (fails) | slack at least 0, none | `make pnr UNIT=stn_siso` |
 | `stn_siso` add-compare-select loops after routing on the RTL before the registered memory ports, forward and backward | 5.874 and 5.691 ns | at least 0 | `make pnr UNIT=stn_siso` |
 | `stn_siso` layout on the final RTL, with the registered memory ports, the same figures | 3.017 and 8.964 ns, 0.456 and 0.212 ns, 0, 0, 32 and 2 (fails) | slack at least 0, none | `make pnr UNIT=stn_siso` |
@@ -272,30 +273,15 @@ the accuracy note, and the mutant table in the mutant note.
   class.
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
-- Only `stn_enc`, `stn_sched` and `stn_llrmem` have passed `make pnr
-  UNIT=<unit>` on the final RTL (implementation note, section "Layout
-  results"). A first `stn_stop` run cleared the detailed router (37,183
-  violations to none in six iterations) and was routing again after its
-  antenna repair when the work ended. A second one was stopped in global
-  routing to give its threads to the `stn_siso` layout of the RTL with the
-  macro-pin registers (item below). A third `stn_stop` run (`make pnr
-  UNIT=stn_stop`) did not finish in the session. Its detailed router reached
-  zero violations in six iterations (37,809, 10,443, 8,395, 419, 2, 0), and it
-  was rerouting after its first antenna round (178 diodes on 80 violations)
-  when the session ended. The first `stn_llrmem` run failed on 31
-  maximum-slew violations, all on wires from tie cells that global placement
-  had moved 1.1 to 2.5 mm from the constant macro inputs they hold, and one
-  capacitance violation (0.070 pF on a read-data output of an extrinsic
-  macro). The flow now places every tie cell beside its load again after
-  global placement (`syn/orfs/ties.tcl`) and `stn_llrmem` repairs
-  capacitance 40% under the limit, and its second run passes. The `stn_sched`
-  and `stn_siso` runs started before the tie-cell script. The `stn_qpp` run
-  (`make pnr UNIT=stn_qpp`, two threads) did not finish in the session. Its
-  detailed router was in its fourth iteration after 20,009, 11,017 and 10,139
-  violations, about 3 h 30 min after the start. `stn_csr`, `stn_ratedm` and `stn_dma` were not laid out on the
-  final RTL, because at most three layouts ran at a time and none ended
-  early enough to start another. Every unit passed the port-path check
-  (`make pnr-ports`) on the final RTL.
+- Only `stn_enc`, `stn_sched`, `stn_llrmem` and `stn_qpp` have passed `make
+  pnr UNIT=<unit>` on the final RTL (implementation note, section "Layout
+  results"). `stn_stop` has no finished layout of the final RTL. Its third run
+  (`make pnr UNIT=stn_stop`) reached zero router violations in six iterations
+  (37,809, 10,443, 8,395, 419, 2, 0) and was rerouting after its first
+  antenna round (178 diodes on 80 violations) when the session ended.
+  `stn_csr`, `stn_ratedm` and `stn_dma` have no finished layout on the final
+  RTL. Every unit passed the port-path check (`make pnr-ports`) on the final
+  RTL.
 - The `stn_siso` layout of the RTL before the registered memory ports
   (`make pnr UNIT=stn_siso`, 2 h 53 min with three threads after the
   synthesis of `make pnr-ports`) routed with no router violation and 4.536 ns
