@@ -470,13 +470,13 @@ corner report on the current RTL.
      -
      - no figures on the current RTL, third run unfinished (see below)
    * - ``stn_csr``
-     -
-     -
-     -
-     -
-     -
-     -
-     - no figures on the current RTL
+     - 4.230, 5.435
+     - -0.061, 0.016
+     - 0, 0
+     - 0, 0
+     - 34,699, 1
+     - 38%
+     - fail, hold at the slow corner (see below)
    * - ``stn_ratedm``
      -
      -
@@ -690,8 +690,40 @@ the first. One round of antenna repair then put 19 diodes on 14 violations,
 the router cleared the repaired routes in four iterations (361, 56, 28, 0),
 and the final antenna check found no violation.
 
-``stn_csr``, ``stn_ratedm`` and ``stn_dma`` have passed the port-path check
-but have no finished layout on the current RTL.
+``stn_csr`` routes clean with no slew or capacitance violation but fails on
+hold at the slow corner. This is its first layout, 2 h 35 min with two
+threads from its own synthesis, with the hold margin of 0.2 ns. The global
+route had no overflow, and by the unit's setting no antenna repair ran on it.
+The detailed router reached zero violations in seven iterations (13,520,
+2,812, 2,059, 45, 1, 1, 0). Two rounds of antenna repair followed, with 345
+diodes on 276 violations and 10 diodes on 9, and the router cleared the
+repaired routes each time (2,005, 259, 159, 0, then 115, 9, 4, 1, 1, 0). The
+final antenna check found no violation.
+
+* 26 hold endpoints fail at the slow corner, all of them write-data inputs
+  (``A_DIN``) of the ring macro (``RM_IHPSG13_1P_256x32_c2_bm_bist``), worst
+  -0.061 ns on ``A_DIN[26]`` and least -0.020 ns. No port path and no other
+  pin fails. At the fast corner the same pins hold with 0.016 ns and more.
+* Each path runs from a write-data register of the AXI4-Lite port
+  (``u_axil.o_wr_data``) through one delay cell (``sg13g2_dlygate4sd3_1``) of
+  the hold repair after clock-tree synthesis to the macro pin. The macro's
+  hold time there is 0.83 ns at the slow corner, and its clock arrives
+  0.12 ns after that of the register.
+* The hold repairs met their margin on the estimated wires. The one after
+  clock-tree synthesis inserted 678 delay cells for 6,256 endpoints under
+  0.2 ns, and the one after global routing 39 for 71, and both ended with
+  0.201 ns of worst hold slack, so routing took at least 0.26 ns from these
+  paths against the estimate.
+
+A second attempt from the same placement with the hold repair aiming 0.4 ns
+past zero (``HOLD_SLACK_MARGIN = 0.4`` for ``stn_csr`` in
+``syn/orfs/config.mk``) stopped in clock-tree synthesis. Its hold repair
+found 8,112 endpoints under the margin, inserted 6,726 delay cells (13.3% more
+cell area) and ended with RSZ-0060 (maximum buffer count reached), with 0.115
+ns left on a register of the completion store. ``make pnr UNIT=stn_csr``
+with that setting therefore does not finish. ``stn_ratedm`` and ``stn_dma``
+have passed the port-path check but have no finished layout on the current
+RTL.
 
 Before layout, ``make timing`` finds 288 slew violations, all at the
 bit-mask inputs (``A_BM``) of ``stn_llrmem``. The 86 at the address inputs of

@@ -29,8 +29,9 @@ waits for the unit layouts. Of the nine layout units (`stn_esd` is laid out
 inside `stn_siso`), `stn_enc`, `stn_sched`, `stn_llrmem` and `stn_qpp` have
 passed `make pnr` on the final RTL. `stn_siso` fails its second layout of the
 final RTL, with the macros on the core edges, on one hold path and three slew
-and capacitance violations at SRAM macro pins, `stn_stop` has no finished
-layout of the final RTL, and `stn_csr`, `stn_ratedm` and `stn_dma` have not
+and capacitance violations at SRAM macro pins, `stn_csr` fails its first
+layout on hold at the write-data pins of its ring macro, `stn_stop` has no
+finished layout of the final RTL, and `stn_ratedm` and `stn_dma` have not
 passed one yet (see the known issues). The `stn_sched`
 sources changed after its layout only in assertions inside `ifndef
 SYNTHESIS`, so its netlist is the one laid out. Every feature is built, and
@@ -166,6 +167,7 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | `stn_sched` layout on the final RTL, the same figures | 3.300 and 5.077 ns, 0.426 and 0.183 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_sched` |
 | `stn_llrmem` layout on the final RTL, the same figures | 1.300 and 4.197 ns, 0.275 and 0.133 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_llrmem` |
 | `stn_qpp` layout on the final RTL, the same figures | 2.533 and 7.729 ns, 0.423 and 0.164 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_qpp` |
+| `stn_csr` layout on the final RTL, the same figures | 4.230 and 5.435 ns, -0.061 and 0.016 ns, 0, 0, 0 and 0 (fails) | slack at least 0, none | `make pnr UNIT=stn_csr` |
 | `stn_siso` layout on the RTL before the registered memory ports, the same figures | 4.536 and 8.825 ns, -0.089 and -0.035 ns, 0, 0, 17 and 29 (fails) | slack at least 0, none | `make pnr UNIT=stn_siso` |
 | `stn_siso` add-compare-select loops after routing on the RTL before the registered memory ports, forward and backward | 5.874 and 5.691 ns | at least 0 | `make pnr UNIT=stn_siso` |
 | `stn_siso` layout on the final RTL, with the registered memory ports, the same figures | 3.017 and 8.964 ns, 0.456 and 0.212 ns, 0, 0, 32 and 2 (fails) | slack at least 0, none | `make pnr UNIT=stn_siso` |
@@ -279,9 +281,18 @@ the accuracy note, and the mutant table in the mutant note.
   (`make pnr UNIT=stn_stop`) reached zero router violations in six iterations
   (37,809, 10,443, 8,395, 419, 2, 0) and was rerouting after its first
   antenna round (178 diodes on 80 violations) when the session ended.
-  `stn_csr`, `stn_ratedm` and `stn_dma` have no finished layout on the final
-  RTL. Every unit passed the port-path check (`make pnr-ports`) on the final
-  RTL.
+  `stn_ratedm` and `stn_dma` have no finished layout on the final RTL. Every
+  unit passed the port-path check (`make pnr-ports`) on the final RTL.
+- The first `stn_csr` layout (`make pnr UNIT=stn_csr`, 2 h 35 min with two
+  threads) routes clean with no slew or capacitance violation but fails on
+  hold at the slow corner, -0.061 ns at worst on 26 write-data pins
+  (`A_DIN`) of the ring macro, whose hold time there is 0.83 ns. Each path is
+  a register of the AXI4-Lite port and one delay cell of the hold repair,
+  which met its 0.2 ns margin on the estimated wires. With the hold margin
+  raised to 0.4 ns for this unit (`syn/orfs/config.mk`), the hold repair
+  after clock-tree synthesis inserted 6,726 delay cells and stopped on
+  RSZ-0060 (maximum buffer count), so the unit has no layout with that
+  setting.
 - The `stn_siso` layout of the RTL before the registered memory ports
   (`make pnr UNIT=stn_siso`, 2 h 53 min with three threads after the
   synthesis of `make pnr-ports`) routed with no router violation and 4.536 ns
@@ -322,7 +333,8 @@ the accuracy note, and the mutant table in the mutant note.
   setup slack and 3 slew and capacitance violations (this run) and 0.456 ns
   of hold slack (the first run).
 - `stn_csr` stopped once in the antenna repair after global routing on the
-  same GRT-0183 fault, so it repairs antennas after detailed routing only.
+  same GRT-0183 fault, so it repairs antennas after detailed routing only
+  (two rounds, 355 diodes, in its first layout).
 - Before layout, 288 pins violate the maximum slew (`make timing`), all of
   them bit masks of the word-1 macros of `stn_llrmem`, each mask net driven
   by one small cell for its bank. `stn_llrmem`, `stn_enc` and `stn_sched`
