@@ -715,15 +715,16 @@ final antenna check found no violation.
   0.201 ns of worst hold slack, so routing took at least 0.26 ns from these
   paths against the estimate.
 
-A second attempt from the same placement with the hold repair aiming 0.4 ns
-past zero (``HOLD_SLACK_MARGIN = 0.4`` for ``stn_csr`` in
-``syn/orfs/config.mk``) stopped in clock-tree synthesis. Its hold repair
-found 8,112 endpoints under the margin, inserted 6,726 delay cells (13.3% more
-cell area) and ended with RSZ-0060 (maximum buffer count reached), with 0.115
-ns left on a register of the completion store. ``make pnr UNIT=stn_csr``
-with that setting therefore does not finish. ``stn_ratedm`` and ``stn_dma``
-have passed the port-path check but have no finished layout on the current
-RTL.
+A second attempt from the same placement, with the hold repair aiming 0.4 ns
+past zero for this unit (``HOLD_SLACK_MARGIN = 0.4``), stopped in clock-tree
+synthesis. Its hold repair found 8,112 endpoints under the margin, inserted
+6,726 delay cells (13.3% more cell area) and ended with RSZ-0060 (maximum
+buffer count reached), with 0.115 ns left on a register of the completion
+store. That setting was taken out of ``syn/orfs/config.mk`` again, so
+``make pnr UNIT=stn_csr`` runs with the margin of 0.2 ns of the first
+attempt, and the figures above are the best of the two. ``stn_ratedm`` and
+``stn_dma`` have passed the port-path check but have no finished layout on
+the current RTL.
 
 Before layout, ``make timing`` finds 288 slew violations, all at the
 bit-mask inputs (``A_BM``) of ``stn_llrmem``. The 86 at the address inputs of

@@ -29,8 +29,8 @@ waits for the unit layouts. Of the nine layout units (`stn_esd` is laid out
 inside `stn_siso`), `stn_enc`, `stn_sched`, `stn_llrmem` and `stn_qpp` have
 passed `make pnr` on the final RTL. `stn_siso` fails its second layout of the
 final RTL, with the macros on the core edges, on one hold path and three slew
-and capacitance violations at SRAM macro pins, `stn_csr` fails its first
-layout on hold at the write-data pins of its ring macro, `stn_stop` has no
+and capacitance violations at SRAM macro pins, `stn_csr` fails two attempts,
+the first on hold at the write-data pins of its ring macro, `stn_stop` has no
 finished layout of the final RTL, and `stn_ratedm` and `stn_dma` have not
 passed one yet (see the known issues). The `stn_sched`
 sources changed after its layout only in assertions inside `ifndef
@@ -279,16 +279,16 @@ the accuracy note, and the mutant table in the mutant note.
   antenna round (178 diodes on 80 violations) when the session ended.
   `stn_ratedm` and `stn_dma` have no finished layout on the final RTL. Every
   unit passed the port-path check (`make pnr-ports`) on the final RTL.
-- The first `stn_csr` layout (`make pnr UNIT=stn_csr`, 2 h 35 min with two
-  threads) routes clean with no slew or capacitance violation but fails on
-  hold at the slow corner, -0.061 ns at worst on 26 write-data pins
-  (`A_DIN`) of the ring macro, whose hold time there is 0.83 ns. Each path is
-  a register of the AXI4-Lite port and one delay cell of the hold repair,
-  which met its 0.2 ns margin on the estimated wires. With the hold margin
-  raised to 0.4 ns for this unit (`syn/orfs/config.mk`), the hold repair
-  after clock-tree synthesis inserted 6,726 delay cells and stopped on
-  RSZ-0060 (maximum buffer count), so the unit has no layout with that
-  setting.
+- `stn_csr` fails `make pnr UNIT=stn_csr` in two attempts. The first (2 h
+  35 min with two threads) routes clean with no slew or capacitance violation
+  and gives the best figures, but fails on hold at the slow corner, -0.061 ns
+  at worst on 26 write-data pins (`A_DIN`) of the ring macro, whose hold time
+  there is 0.83 ns. Each path is a register of the AXI4-Lite port and one
+  delay cell of the hold repair, which met its 0.2 ns margin on the estimated
+  wires. The second, from the same placement with a hold margin of 0.4 ns,
+  stopped in clock-tree synthesis when its hold repair reached the maximum
+  buffer count (RSZ-0060) after 6,726 delay cells. That margin is not kept in
+  `syn/orfs/config.mk`.
 - The `stn_siso` layout of the RTL before the registered memory ports
   (`make pnr UNIT=stn_siso`, 2 h 53 min with three threads after the
   synthesis of `make pnr-ports`) routed with no router violation and 4.536 ns
