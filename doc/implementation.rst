@@ -468,7 +468,7 @@ corner report on the current RTL.
      -
      -
      -
-     - no figures on the current RTL, third run unfinished (see below)
+     - no figures on the current RTL, run unfinished (see below)
    * - ``stn_csr``
      - 4.230, 5.435
      - -0.061, 0.016
@@ -484,7 +484,7 @@ corner report on the current RTL.
      -
      -
      -
-     - no figures on the current RTL
+     - no figures on the current RTL, run unfinished (see below)
    * - ``stn_sched``
      - 3.300, 5.077
      - 0.426, 0.183
@@ -623,20 +623,17 @@ That run took 2 h 53 min with three threads after the synthesis of
 6,029, 4,625, 269, 3, 1, 1, 0), then three rounds of antenna repair (44, 4 and
 1 nets) that each left no violation.
 
-``stn_stop`` has no figures on the current RTL. A first run cleared the
-detailed router in six iterations (37,183, 10,248, 8,226, 218, 4, 0) and was
-routing again after the antenna repair of 96 nets when the work ended. A
-second run had 1.32 ns of estimated setup slack after clock-tree synthesis.
-It was stopped in global routing, 42 min after its start with three threads,
-to give its threads to the layout of ``stn_siso`` with the macro-pin
-registers. A third run (``make pnr UNIT=stn_stop``, three threads, started
-from its own synthesis) did not finish in the session. Its global route had
-no overflow, and its antenna repair inserted 402 jumpers and 47 diodes (302
-violations, then 19, 13 and none). The detailed router reached zero
-violations in six iterations (37,809, 10,443, 8,395, 419, 2, 0), about 3 h 30 min
-after the start. The first antenna round then put 178 diodes on 80
-violations, and the run was in the pin access of the repaired routes when
-the session ended, so it has no corner report.
+``stn_stop`` has no figures on the current RTL. Its third run (``make pnr
+UNIT=stn_stop``, three threads) went from its own synthesis to the global
+route in 1 h 21 min. The global route had no overflow, and its antenna repair
+inserted 402 jumpers and 47 diodes (302 violations, then 19, 13 and none).
+The run was resumed from that global route, and in 3 h 37 min the detailed
+router reached zero violations in six iterations (37,809, 10,443, 8,395, 419,
+2, 0) and went through three rounds of antenna repair, with 178 diodes on 80
+violations, 13 diodes on 9 and 2 diodes on 2. The router cleared the
+repaired routes of the first two rounds (2,259, 373, 278, 5, 0, then 398, 38,
+39, 0) and was rerouting after the third when the session ended, so it has no
+corner report. The two earlier runs on the current RTL did not finish either.
 
 ``stn_llrmem`` passes, with no slew or capacitance violation left, in 1 h 17
 min with three threads. This is its second run on the current RTL, the first
@@ -722,9 +719,15 @@ synthesis. Its hold repair found 8,112 endpoints under the margin, inserted
 buffer count reached), with 0.115 ns left on a register of the completion
 store. That setting was taken out of ``syn/orfs/config.mk`` again, so
 ``make pnr UNIT=stn_csr`` runs with the margin of 0.2 ns of the first
-attempt, and the figures above are the best of the two. ``stn_ratedm`` and
-``stn_dma`` have passed the port-path check but have no finished layout on
-the current RTL.
+attempt, and the figures above are the best of the two.
+
+``stn_ratedm`` has no figures on the current RTL. Its first run (``make pnr
+UNIT=stn_ratedm``, two threads, from its own synthesis) reached the detailed
+router in 57 min. The global route had no overflow, and its antenna repair
+inserted 150 jumpers and 8 diodes (137 violations, then 5, 2 and none). The
+run was in the first iteration of the detailed router when the session
+ended. ``stn_dma`` has passed the port-path check but was not laid out on the
+current RTL.
 
 Before layout, ``make timing`` finds 288 slew violations, all at the
 bit-mask inputs (``A_BM``) of ``stn_llrmem``. The 86 at the address inputs of

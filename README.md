@@ -275,10 +275,10 @@ the accuracy note, and the mutant table in the mutant note.
   pnr UNIT=<unit>` on the final RTL (implementation note, section "Layout
   results"). `stn_stop` has no finished layout of the final RTL. Its third run
   (`make pnr UNIT=stn_stop`) reached zero router violations in six iterations
-  (37,809, 10,443, 8,395, 419, 2, 0) and was rerouting after its first
-  antenna round (178 diodes on 80 violations) when the session ended.
-  `stn_ratedm` and `stn_dma` have no finished layout on the final RTL. Every
-  unit passed the port-path check (`make pnr-ports`) on the final RTL.
+  and was rerouting after its third antenna round when the session ended.
+  `stn_ratedm` was in its first detailed-routing iteration then, and `stn_dma`
+  was not laid out on the final RTL. Every unit passed the port-path check
+  (`make pnr-ports`) on the final RTL.
 - `stn_csr` fails `make pnr UNIT=stn_csr` in two attempts. The first (2 h
   35 min with two threads) routes clean with no slew or capacitance violation
   and gives the best figures, but fails on hold at the slow corner, -0.061 ns
