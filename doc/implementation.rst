@@ -627,13 +627,14 @@ That run took 2 h 53 min with three threads after the synthesis of
 UNIT=stn_stop``, three threads) went from its own synthesis to the global
 route in 1 h 21 min. The global route had no overflow, and its antenna repair
 inserted 402 jumpers and 47 diodes (302 violations, then 19, 13 and none).
-The run was resumed from that global route, and in 3 h 37 min the detailed
-router reached zero violations in six iterations (37,809, 10,443, 8,395, 419,
-2, 0) and went through three rounds of antenna repair, with 178 diodes on 80
-violations, 13 diodes on 9 and 2 diodes on 2. The router cleared the
-repaired routes of the first two rounds (2,259, 373, 278, 5, 0, then 398, 38,
-39, 0) and was rerouting after the third when the session ended, so it has no
-corner report. The two earlier runs on the current RTL did not finish either.
+The run was resumed from that global route with three threads. In the 4 h
+15 min that followed, the detailed router reached zero violations in six
+iterations (37,809, 10,443, 8,395, 419, 2, 0), and four rounds of antenna
+repair put 178 diodes on 80 violations, 13 on 9, 2 on 2 and 1 on 1. The
+router cleared the repaired routes of the first three rounds (2,259, 373,
+278, 5, 0 after the first and 398, 38, 39, 0 after the second) and was
+rerouting after the fourth when the run was stopped, so it has no corner
+report. The two earlier runs on the current RTL did not finish either.
 
 ``stn_llrmem`` passes, with no slew or capacitance violation left, in 1 h 17
 min with three threads. This is its second run on the current RTL, the first
@@ -725,8 +726,7 @@ attempt, and the figures above are the best of the two.
 UNIT=stn_ratedm``, two threads, from its own synthesis) reached the detailed
 router in 57 min. The global route had no overflow, and its antenna repair
 inserted 150 jumpers and 8 diodes (137 violations, then 5, 2 and none). The
-run was in the first iteration of the detailed router when the session
-ended. ``stn_dma`` has passed the port-path check but was not laid out on the
+run was in the detailed router when it was stopped. ``stn_dma`` has passed the port-path check but was not laid out on the
 current RTL.
 
 Before layout, ``make timing`` finds 288 slew violations, all at the

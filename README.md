@@ -275,9 +275,10 @@ the accuracy note, and the mutant table in the mutant note.
   pnr UNIT=<unit>` on the final RTL (implementation note, section "Layout
   results"). `stn_stop` has no finished layout of the final RTL. Its third run
   (`make pnr UNIT=stn_stop`) reached zero router violations in six iterations
-  and was rerouting after its third antenna round when the session ended.
-  `stn_ratedm` was in its first detailed-routing iteration then, and `stn_dma`
-  was not laid out on the final RTL. Every unit passed the port-path check
+  and went through four antenna rounds (178, 13, 2 and 1 diodes), and it was
+  rerouting after the fourth when the run was stopped. `stn_ratedm` was in
+  detailed routing then, and `stn_dma` was not laid out on the final RTL,
+  because it never runs beside `stn_stop` on this machine. Every unit passed the port-path check
   (`make pnr-ports`) on the final RTL.
 - `stn_csr` fails `make pnr UNIT=stn_csr` in two attempts. The first (2 h
   35 min with two threads) routes clean with no slew or capacitance violation
