@@ -32,9 +32,10 @@ final RTL, with the macros on the core edges, on one hold path and three slew
 and capacitance violations at SRAM macro pins, `stn_csr` fails two attempts,
 the first on hold at the write-data pins of its ring macro, `stn_stop` has no
 finished layout of the final RTL, and `stn_ratedm` and `stn_dma` have not
-passed one yet (see the known issues). The `stn_sched`
-sources changed after its layout only in assertions inside `ifndef
-SYNTHESIS`, so its netlist is the one laid out. Every feature is built, and
+passed one yet (see the known issues). The `stn_sched`, `stn_csr` and
+`stn_stop` sources changed after their layout runs started only in
+assertions inside `ifndef SYNTHESIS`, so their netlists are the ones laid
+out. Every feature is built, and
 no data corruption or hang is known.
 
 ## Features
