@@ -462,13 +462,13 @@ corner report on the current RTL.
      -
      - no figures on the current RTL
    * - ``stn_stop``
-     -
-     -
-     -
-     -
-     -
-     -
-     - no figures on the current RTL, run unfinished (see below)
+     - 1.967, 4.518
+     - 0.455, 0.188
+     - 0, 0
+     - 0, 0
+     - 80,966, 0
+     - 29%
+     - pass (see below)
    * - ``stn_csr``
      - 4.230, 5.435
      - -0.061, 0.016
@@ -623,18 +623,16 @@ That run took 2 h 53 min with three threads after the synthesis of
 6,029, 4,625, 269, 3, 1, 1, 0), then three rounds of antenna repair (44, 4 and
 1 nets) that each left no violation.
 
-``stn_stop`` has no figures on the current RTL. Its third run (``make pnr
-UNIT=stn_stop``, three threads) went from its own synthesis to the global
-route in 1 h 21 min. The global route had no overflow, and its antenna repair
-inserted 402 jumpers and 47 diodes (302 violations, then 19, 13 and none).
-The run was resumed from that global route with three threads. In the 4 h
-15 min that followed, the detailed router reached zero violations in six
-iterations (37,809, 10,443, 8,395, 419, 2, 0), and four rounds of antenna
-repair put 178 diodes on 80 violations, 13 on 9, 2 on 2 and 1 on 1. The
-router cleared the repaired routes of the first three rounds (2,259, 373,
-278, 5, 0 after the first and 398, 38, 39, 0 after the second) and was
-rerouting after the fourth when the run was stopped, so it has no corner
-report. The two earlier runs on the current RTL did not finish either.
+``stn_stop`` passes, with no slew or capacitance violation left. Its third
+run (``make pnr UNIT=stn_stop``, three threads) went from its own synthesis
+to the global route in 1 h 21 min. The global route had no overflow, and its
+antenna repair inserted 402 jumpers and 47 diodes (302 violations, then 19,
+13 and none). The run was resumed from that global route with three threads
+and ended 4 h 33 min later. The detailed router reached zero violations in
+six iterations (37,809, 10,443, 8,395, 419, 2, 0), and four rounds of
+antenna repair put 178 diodes on 80 violations, 13 on 9, 2 on 2 and 1 on 1,
+each cleared by the router. The unit is laid out whole, at 80,966 cells. The
+two earlier runs on the current RTL did not finish.
 
 ``stn_llrmem`` passes, with no slew or capacitance violation left, in 1 h 17
 min with three threads. This is its second run on the current RTL, the first

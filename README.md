@@ -26,13 +26,12 @@ manager. Encode jobs share the ring and run beside the decoder.
 
 This is release 0.9, and the `VERSION` register reads 0x00000009. Release 1.0
 waits for the unit layouts. Of the nine layout units (`stn_esd` is laid out
-inside `stn_siso`), `stn_enc`, `stn_sched`, `stn_llrmem` and `stn_qpp` have
-passed `make pnr` on the final RTL. `stn_siso` fails its second layout of the
+inside `stn_siso`), `stn_enc`, `stn_sched`, `stn_llrmem`, `stn_qpp` and
+`stn_stop` have passed `make pnr` on the final RTL. `stn_siso` fails its second layout of the
 final RTL, with the macros on the core edges, on one hold path and three slew
 and capacitance violations at SRAM macro pins, `stn_csr` fails two attempts,
-the first on hold at the write-data pins of its ring macro, `stn_stop` has no
-finished layout of the final RTL, and `stn_ratedm` and `stn_dma` have not
-passed one yet (see the known issues). The `stn_sched`, `stn_csr` and
+the first on hold at the write-data pins of its ring macro, and `stn_ratedm`
+and `stn_dma` have no finished layout yet (see the known issues). The `stn_sched`, `stn_csr` and
 `stn_stop` sources changed after their layout runs started only in
 assertions inside `ifndef SYNTHESIS`, so their netlists are the ones laid
 out. Every feature is built, and
@@ -163,6 +162,7 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | `stn_enc` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 3.056 and 5.275 ns, 0.109 and 0.046 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_enc` |
 | `stn_sched` layout on the final RTL, the same figures | 3.300 and 5.077 ns, 0.426 and 0.183 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_sched` |
 | `stn_llrmem` layout on the final RTL, the same figures | 1.300 and 4.197 ns, 0.275 and 0.133 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_llrmem` |
+| `stn_stop` layout on the final RTL, the same figures | 1.967 and 4.518 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_stop` |
 | `stn_qpp` layout on the final RTL, the same figures | 2.533 and 7.729 ns, 0.423 and 0.164 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_qpp` |
 | `stn_csr` layout on the final RTL, the same figures | 4.230 and 5.435 ns, -0.061 and 0.016 ns, 0, 0, 0 and 0 (fails) | slack at least 0, none | `make pnr UNIT=stn_csr` |
 | `stn_siso` layout on the RTL before the registered memory ports, the same figures | 4.536 and 8.825 ns, -0.089 and -0.035 ns, 0, 0, 17 and 29 (fails) | slack at least 0, none | `make pnr UNIT=stn_siso` |
@@ -272,15 +272,12 @@ the accuracy note, and the mutant table in the mutant note.
   class.
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
-- Only `stn_enc`, `stn_sched`, `stn_llrmem` and `stn_qpp` have passed `make
-  pnr UNIT=<unit>` on the final RTL (implementation note, section "Layout
-  results"). `stn_stop` has no finished layout of the final RTL. Its third run
-  (`make pnr UNIT=stn_stop`) reached zero router violations in six iterations
-  and went through four antenna rounds (178, 13, 2 and 1 diodes), and it was
-  rerouting after the fourth when the run was stopped. `stn_ratedm` was in
-  detailed routing then, and `stn_dma` was not laid out on the final RTL,
-  because it never runs beside `stn_stop` on this machine. Every unit passed the port-path check
-  (`make pnr-ports`) on the final RTL.
+- Only `stn_enc`, `stn_sched`, `stn_llrmem`, `stn_qpp` and `stn_stop` have
+  passed `make pnr UNIT=<unit>` on the final RTL (implementation note,
+  section "Layout results"). `stn_ratedm` was in detailed routing when its
+  first run was stopped, and `stn_dma` has not been laid out on the final
+  RTL, because it never runs beside `stn_stop` on this machine. Every unit
+  passed the port-path check (`make pnr-ports`) on the final RTL.
 - `stn_csr` fails `make pnr UNIT=stn_csr` in two attempts. The first (2 h
   35 min with two threads) routes clean with no slew or capacitance violation
   and gives the best figures, but fails on hold at the slow corner, -0.061 ns
