@@ -55,8 +55,13 @@ endif
 # their pin edges in the channels between them, which the halos keep free of
 # cells, and the routed run failed on slew at those pins. The macros of that
 # unit are therefore placed on the core edges, pins towards the open core.
+# A square core left two boundary-metric macros and the decided-state macro in
+# a row across the middle, and two of the decided-state macro's inputs failed
+# the slew limit there. A core twice as wide as high has room for all nine
+# macros on its top and bottom edges.
 ifeq ($(STN_TOP),stn_siso)
 export MACRO_PLACEMENT_TCL = $(STN_ROOT)/syn/orfs/macro_edges.tcl
+export CORE_ASPECT_RATIO = 0.5
 endif
 
 # The global routes of these units have no overflow, but without padding the
@@ -78,11 +83,17 @@ ifeq ($(STN_TOP),stn_siso)
 export SETUP_SLACK_MARGIN = 0.3
 endif
 
-# For the same reason the hold repair after clock-tree synthesis of stn_siso
-# aims 0.4 ns past zero. Its routed run lost 0.29 ns of hold slack at the
-# state-metric macro inputs against the estimate of that repair.
+# The routed hold slack at SRAM macro inputs fell 0.26 ns (stn_csr) and
+# 0.46 ns (stn_siso) below the estimate of the last hold repair. These two
+# units add a hold uncertainty at the macro clock pins (constraint.sdc), so
+# the repair aims further past zero at the macro inputs alone. A margin of
+# 0.4 ns on the whole of stn_csr had stopped its clock-tree repair after
+# 6,726 delay cells.
 ifeq ($(STN_TOP),stn_siso)
-export HOLD_SLACK_MARGIN = 0.4
+export STN_MACRO_HOLD_UNCERTAINTY = 0.5
+endif
+ifeq ($(STN_TOP),stn_csr)
+export STN_MACRO_HOLD_UNCERTAINTY = 0.4
 endif
 
 # The first global route of stn_llrmem ended with 78 overflowed edges, all in the
@@ -110,9 +121,10 @@ export CAP_MARGIN = 20
 endif
 
 # With these margins the routed stn_llrmem still had 0.07 pF on a read-data
-# output of an extrinsic macro, against its 0.064 pF limit, so that unit
-# repairs capacitance 40% under the limit.
-ifeq ($(STN_TOP),stn_llrmem)
+# output of an extrinsic macro, against its 0.064 pF limit, and stn_siso the
+# same on a pin of its decided-state macro, so both units repair capacitance
+# 40% under the limit.
+ifneq ($(filter $(STN_TOP),stn_llrmem stn_siso),)
 export CAP_MARGIN = 40
 endif
 

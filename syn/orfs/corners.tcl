@@ -1,6 +1,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname $::env(SDC_FILE)] macro_hold.tcl]
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
+stn_drop_macro_hold_uncertainty
 
 proc worst_slack {scene min_max} {
   set ends [find_timing_paths -path_delay $min_max -scenes $scene -sort_by_slack]
@@ -40,6 +42,8 @@ foreach net [[ord::get_db_block] getNets] {
 set drc [open $::env(REPORTS_DIR)/5_route_drc.rpt r]
 set violations [regexp -all -line {^violation type} [read $drc]]
 close $drc
+
+stn_report_macro_hold $::env(REPORTS_DIR)/macro_hold_6_final.txt
 
 set report [open $::env(REPORTS_DIR)/corners.txt w]
 puts $report "$::env(DESIGN_NAME) after routing, parasitics from 6_final.spef"
