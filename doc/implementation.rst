@@ -186,7 +186,9 @@ settings that matter are:
 * every SRAM macro with a bit mask and the plain 64-word two-port macros
   offered through ``ADDITIONAL_LEFS``, ``ADDITIONAL_GDS`` and the three
   ``ADDITIONAL_*_LIBS``, of which only the instantiated ones are placed,
-* 35% core utilization, a square core and a macro halo of 20 um,
+* 35% core utilization, a square core and a macro halo of 20 um, except
+  ``stn_siso``, whose core is twice as wide as high (``CORE_ASPECT_RATIO =
+  0.5``) so that all nine macros fit on its top and bottom edges,
 * filler cells without decap cells, because the decap cells break rule M1.b
   of the KLayout deck,
 * ``SKIP_INCREMENTAL_REPAIR = 1`` for ``stn_siso`` alone. Its first run
@@ -194,9 +196,13 @@ settings that matter are:
   the 3D maze router of OpenROAD), so this unit keeps the repair after clock
   tree synthesis and is signed off after routing like the others. That repair
   aims 0.3 ns past zero (``SETUP_SLACK_MARGIN``) for this unit, to cover what
-  routing adds, and its hold repair 0.4 ns (``HOLD_SLACK_MARGIN``), because
-  the routed run of the earlier RTL lost 0.29 ns of hold slack at the
-  state-metric macro inputs against the estimate of that repair,
+  routing adds,
+* a hold uncertainty at the clock pins of every SRAM macro of ``stn_siso``
+  (0.5 ns) and ``stn_csr`` (0.4 ns), set by ``STN_MACRO_HOLD_UNCERTAINTY``
+  in ``syn/orfs/constraint.sdc``. The hold repairs then aim that much further
+  past zero at the macro inputs alone. ``syn/orfs/corners.tcl`` removes it
+  again, so sign-off on the routed parasitics asks for zero slack like every
+  other endpoint (see "Hold at the macro inputs" below),
 * no antenna repair after global routing for ``stn_csr``
   (``MAX_REPAIR_ANTENNAS_ITER_GRT`` empty), because that repair stopped in the
   router with GRT-0183 on its first run, so the unit repairs antennas after
@@ -217,9 +223,10 @@ settings that matter are:
   top or the bottom edge of the core, or in one row across its middle where
   the edges are full, each turned (``R0`` or ``MX``) so that its pin edge
   faces the open core. The macro placer then finds no macro left to place.
-  In the floorplan of the final RTL the three state-metric macros and three
-  boundary-metric macros sit on the edges, and two boundary-metric macros and
-  the decided-state macro in the middle row,
+  On the square core of the earlier runs, the three state-metric macros and
+  three boundary-metric macros sat on the edges, and two boundary-metric
+  macros and the decided-state macro in the middle row. The wider core of
+  the current setting leaves the middle row empty,
 * ``SLEW_MARGIN = 30`` and ``CAP_MARGIN = 20`` for ``stn_llrmem`` and
   ``stn_siso``, the units whose SRAM macro inputs failed the slew limit before
   layout. A macro input allows 0.595 ns of slew at the slow corner and 0.38 ns
@@ -229,8 +236,9 @@ settings that matter are:
   the repair aims 30% under the slew limit and 20% under the capacitance
   limit. The first routed run with these margins left one capacitance
   violation in ``stn_llrmem`` (0.07 pF on ``A_DOUT[6]`` of an extrinsic
-  macro, against 0.064 pF), so that unit aims 40% under the capacitance
-  limit.
+  macro, against 0.064 pF), and the second layout of ``stn_siso`` the same
+  on ``A_DOUT[7]`` of its decided-state macro, so both units aim 40% under
+  the capacitance limit.
 
 Without padding, the detailed router started with thousands of Metal2 shorts
 and spacing faults at the pins of abutting cells (about one a net in
