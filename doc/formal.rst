@@ -372,7 +372,9 @@ of ``stn_sched``, the buffer states and sweep queue of ``stn_stop``, the read
 pipeline of ``stn_llrmem``, the busy and done flags of rate recovery and the
 encoder, and the decoded-bit stream of ``stn_dma``. The unit tests of
 ``stn_csr``, ``stn_stop`` and ``stn_sched`` run the assertions of their own
-modules, and none of them runs the checker.
+modules, and none of them runs the checker. The checker and the job-order
+harness read one table of stage ages, ``AHEAD`` in
+``dv/formal/common/stn_stage_ahead.svh``.
 
 ===================================== =================================================================
 harness invariant                     concurrent assertion

@@ -169,15 +169,9 @@ module stn_tb_invariants
         (!kind_known[h] || held_encode[h] == encode_r[held_slot[h]]));
   end
 
-  // Older jobs sit further down the pipeline: output, decode, load, dispatch, with the encode
-  // stage beside load and decode. Age is the distance from the oldest unposted slot.
-  localparam logic [HOLDERS-2:0][HOLDERS-2:0] AHEAD = '{
-      5'b01011,  // output ahead of decode, load and dispatch
-      5'b00011,  // decode ahead of load and dispatch
-      5'b00001,  // encode ahead of dispatch
-      5'b00001,  // load ahead of dispatch
-      5'b00000
-  };
+  // Stage a holds an older job than stage b where AHEAD[a][b]. Age is the distance from the
+  // oldest unposted slot.
+  `include "stn_stage_ahead.svh"
 
   logic [HOLDERS-1:0][SLOT_W-1:0] held_age;
 

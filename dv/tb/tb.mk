@@ -19,6 +19,7 @@ TB_DEPS := $(TB_DIR)/tb.mk $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh dv/model/*.
 TB_SOURCES += dv/unit/esd/stn_esd_props.sv dv/unit/esd/stn_esd_bind.sv
 TB_DEPS += dv/unit/esd/stn_esd_props.sv dv/unit/esd/stn_esd_bind.sv
 TB_SOURCES += $(TB_DIR)/stn_tb_invariants.sv
+TB_DEPS += dv/formal/common/stn_stage_ahead.svh
 
 # Line coverage is compiled in, so make coverage reads the runs that test-top leaves. The mutant
 # runner never builds this simulator.
@@ -29,7 +30,7 @@ TB_DUT_SOURCES := -f $(TB_TOP_LIST) $(TB_MODEL_SOURCES)
 
 TB_VFLAGS := $(VFLAGS_COMMON) --binary --top-module stn_tb_top -Wno-lint -Wno-style \
   --timescale 1ns/1ps \
-  --x-assign unique --x-initial unique +incdir+dv/model +incdir+$(TB_DIR) \
+  --x-assign unique --x-initial unique +incdir+dv/model +incdir+$(TB_DIR) +incdir+dv/formal/common \
   --build-jobs $(TB_PARALLEL)
 TB_RUN := $(TB_DIR)/run_list.sh
 

@@ -52,5 +52,6 @@ dv/formal/order/stn_ram_2p_free.sv
 dv/formal/common/stn_qpp_check_free.sv
 dv/formal/common/stn_sched_stats_free.sv
 dv/formal/common/stn_sched_env.sv
+dv/formal/common/stn_stage_ahead.svh
 dv/formal/order/stn_sched_decode_free.sv
 dv/formal/order/stn_order_formal.sv

@@ -473,15 +473,8 @@ module stn_order_formal
 
   assign unposted = next_index_r - post_index;
 
-  // Stage a holds an older job than stage b whenever both hold one
-  localparam logic [HOLDERS-2:0][HOLDERS-2:0] AHEAD = '{
-      // b = 4, 3, 2, 1, 0 for a = 4 .. 0
-      5'b01011,  // output ahead of decode, load and dispatch
-      5'b00011,  // decode ahead of load and dispatch
-      5'b00001,  // encode ahead of dispatch
-      5'b00001,  // load ahead of dispatch
-      5'b00000
-  };
+  // Stage a holds an older job than stage b where AHEAD[a][b]
+  `include "stn_stage_ahead.svh"
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_window
     assign in_window[s] = RING_IDX_W'(RING_SLOT_W'(RING_SLOT_W'(s) - post_slot)) < unposted;
@@ -611,8 +604,7 @@ module stn_order_formal
                 u_env.u_sched.u_output.job_r.has_buf);
       end
 
-      // Older jobs are further down the pipeline: output, decode, load, dispatch, with the
-      // encode stage beside load and decode
+      // Older jobs are further down the pipeline, in the order of AHEAD
       for (int unsigned a = 0; a < HOLDERS - 1; a++) begin
         for (int unsigned b = 0; b < HOLDERS - 1; b++) begin
           if (holds[a] && holds[b] && AHEAD[a][b]) begin
