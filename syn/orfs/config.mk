@@ -35,6 +35,14 @@ export HOLD_SLACK_MARGIN = 0.2
 
 # FLOORPLAN
 export CORE_UTILIZATION = 35
+
+# The outer power ring ends 1 um inside the die edge, with a via stack at
+# every Metal1 rail, and a Metal3 pin in line with a rail has no way past it.
+# The first routed stn_dma, with over 400 ports, kept 50 such spacing faults
+# through every router iteration, so that unit leaves 25 um around its core.
+ifeq ($(STN_TOP),stn_dma)
+export CORE_MARGIN = 25
+endif
 export CORE_ASPECT_RATIO = 1
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(STN_ROOT)/syn/orfs/pdn.tcl
