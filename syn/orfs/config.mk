@@ -38,7 +38,7 @@ export CORE_UTILIZATION = 35
 
 # The outer power ring ends 1 um inside the die edge, with a via stack at
 # every Metal1 rail, and a Metal3 pin in line with a rail has no way past it.
-# The first routed stn_dma, with over 400 ports, kept 50 such spacing faults
+# The first routed stn_dma, with 991 ports, kept 50 such spacing faults
 # through every router iteration, so that unit leaves 25 um around its core.
 ifeq ($(STN_TOP),stn_dma)
 export CORE_MARGIN = 25
