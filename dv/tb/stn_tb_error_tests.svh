@@ -402,16 +402,9 @@ class stn_tb_error_tests extends stn_tb_host_tests;
   // checks that the held jobs are held, reads the old soft buffer of the dependent jobs
   // from memory, then one RESUME
   task err_halt_point(stn_tb_job halting, stn_tb_job dependents[$], int hold_cycles);
-    longint deadline = env.vif.cycle + 1500000;
-    while ((env.halt_dispatch < 0 || env.consumed != env.halt_dispatch) && env.vif.cycle < deadline)
-    begin
-      env.cycles(10);
-    end
-    if (env.halt_dispatch < 0 || env.consumed != env.halt_dispatch) begin
-      stn_tb_report::fail(halting.num, "halt", "halting job and the jobs before it in",
-                          $sformatf("%0d of %0d jobs in", env.consumed, env.advanced));
-      return;
-    end
+    bit reached;
+    wait_halt_noted(1500000, halting.num, reached);
+    if (!reached) return;
     env.cycles(hold_cycles);
     env.host.read_expect(REG_STATUS, env.advanced > env.consumed ? 32'h3 : 32'h2, 32'h3,
                          "STATUS busy and halted with jobs held");

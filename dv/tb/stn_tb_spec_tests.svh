@@ -142,13 +142,16 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
     end
   endtask
 
-  task wait_halt_noted(int max_cycles);
+  // Waits up to max_cycles until the halting job and every job dispatched before the halt
+  // are in. When they are not, fails naming job num (-1 for none); reached says which.
+  task wait_halt_noted(int max_cycles, int num, output bit reached);
     longint deadline = env.vif.cycle + longint'(max_cycles);
     while ((env.halt_dispatch < 0 || env.consumed != env.halt_dispatch) && env.vif.cycle < deadline) begin
       env.cycles(10);
     end
-    if (env.halt_dispatch < 0 || env.consumed != env.halt_dispatch) begin
-      stn_tb_report::fail(-1, "halt", "halting job and the jobs dispatched before it in",
+    reached = env.halt_dispatch >= 0 && env.consumed == env.halt_dispatch;
+    if (!reached) begin
+      stn_tb_report::fail(num, "halt", "halting job and the jobs dispatched before it in",
                           $sformatf("%0d of %0d jobs in", env.consumed, env.advanced));
     end
   endtask
@@ -325,6 +328,7 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
     int        columns[32];
     int        other[32];
     int        entry;
+    bit        reached;
 
     quiet_host();
     random_table(columns);
@@ -398,7 +402,7 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
     env.consumer_paused = 1'b0;
     foreach (list[i]) env.submit(list[i], 1'b0);
     env.advance_pi();
-    wait_halt_noted(400000);
+    wait_halt_noted(400000, -1, reached);
     quiet_host();
     env.host.read_expect(REG_STATUS, 3, 32'h3, "STATUS halted with a job held");
     env.host.write_expect(REG_PERM_BASE + 12'(4 * entry), 32'(columns[entry]), SLVERR,
@@ -698,6 +702,7 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
   task spec_reset_halted();
     stn_tb_job list[$];
     stn_tb_job h;
+    bit        reached;
     for (int round = 0; round < 2; round++) begin
       list.delete();
       env.auto_resume = 1'b0;
@@ -709,7 +714,7 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
         env.consumer_paused = 1'b0;
         foreach (list[i]) env.submit(list[i], 1'b0);
         env.advance_pi();
-        wait_halt_noted(400000);
+        wait_halt_noted(400000, -1, reached);
         quiet_host();
         env.set_irq_enable(1'b1);
       end else begin
