@@ -39,8 +39,9 @@ export CORE_UTILIZATION = 35
 # The outer power ring ends 1 um inside the die edge, with a via stack at
 # every Metal1 rail, and a Metal3 pin in line with a rail has no way past it.
 # The first routed stn_dma, with 991 ports, kept 50 such spacing faults
-# through every router iteration, so that unit leaves 25 um around its core.
-ifeq ($(STN_TOP),stn_dma)
+# through every router iteration. It and stn_ratedm, whose placed pins had 55
+# in line with a rail on the east edge alone, leave 25 um around the core.
+ifneq ($(filter $(STN_TOP),stn_dma stn_ratedm),)
 export CORE_MARGIN = 25
 endif
 export CORE_ASPECT_RATIO = 1
