@@ -596,17 +596,9 @@ class stn_tb_feature_tests extends stn_tb_tests;
     stn_tb_cover::hit("repeat_read_error");
   endtask
 
-  // Waits until the halting job and every job dispatched before the halt are in
   task wait_halt(stn_tb_job halting, int hold_cycles);
-    longint deadline = env.vif.cycle + 3000000;
-    while ((env.halt_dispatch < 0 || env.consumed != env.halt_dispatch) && env.vif.cycle < deadline)
-    begin
-      env.cycles(10);
-    end
-    if (env.halt_dispatch < 0 || env.consumed != env.halt_dispatch) begin
-      stn_tb_report::fail(halting.num, "halt", "halting job in", $sformatf("%0d of %0d jobs in",
-                          env.consumed, env.advanced));
-    end
+    bit reached;
+    wait_halt_noted(3000000, halting.num, reached);
     env.cycles(hold_cycles);
   endtask
 

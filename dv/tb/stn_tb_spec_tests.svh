@@ -142,20 +142,6 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
     end
   endtask
 
-  // Waits up to max_cycles until the halting job and every job dispatched before the halt
-  // are in. When they are not, fails naming job num (-1 for none); reached says which.
-  task wait_halt_noted(int max_cycles, int num, output bit reached);
-    longint deadline = env.vif.cycle + longint'(max_cycles);
-    while ((env.halt_dispatch < 0 || env.consumed != env.halt_dispatch) && env.vif.cycle < deadline) begin
-      env.cycles(10);
-    end
-    reached = env.halt_dispatch >= 0 && env.consumed == env.halt_dispatch;
-    if (!reached) begin
-      stn_tb_report::fail(num, "halt", "halting job and the jobs dispatched before it in",
-                          $sformatf("%0d of %0d jobs in", env.consumed, env.advanced));
-    end
-  endtask
-
   // SLOT OWNERSHIP AND INDEX LIMITS
   // Every word of every owned slot is refused and keeps its value, whether the job is
   // queued, running or posted, and a slot is free again in the first access after CQ_CI

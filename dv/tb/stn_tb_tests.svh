@@ -310,20 +310,28 @@ class stn_tb_tests;
     env.host.read_expect(REG_IRQ_ENABLE, 0, 32'h1, "IRQ_ENABLE after reset");
   endtask
 
+  // DISPATCH HALT
+  // The halting job and every job dispatched before the halt must be in within max_cycles,
+  // or the test fails naming job num (-1 for none)
+  task wait_halt_noted(int max_cycles, int num, output bit reached);
+    longint deadline = env.vif.cycle + longint'(max_cycles);
+    while ((env.halt_dispatch < 0 || env.consumed != env.halt_dispatch) && env.vif.cycle < deadline) begin
+      env.cycles(10);
+    end
+    reached = env.halt_dispatch >= 0 && env.consumed == env.halt_dispatch;
+    if (!reached) begin
+      stn_tb_report::fail(num, "halt", "halting job and the jobs dispatched before it in",
+                          $sformatf("%0d of %0d jobs in", env.consumed, env.advanced));
+    end
+  endtask
+
   // AXI ERRORS
   // Dispatch stays halted until every job dispatched before the halt is in and a hold has
   // passed, with no read, write or completion of the jobs behind. Then one RESUME.
   task hold_then_resume(stn_tb_job halting, int hold_cycles);
-    longint deadline = env.vif.cycle + 1500000;
-    while ((env.halt_dispatch < 0 || env.consumed != env.halt_dispatch) && env.vif.cycle < deadline)
-    begin
-      env.cycles(10);
-    end
-    if (env.halt_dispatch < 0 || env.consumed != env.halt_dispatch) begin
-      stn_tb_report::fail(halting.num, "halt", "halting job and the jobs dispatched before the halt in",
-                          $sformatf("%0d of %0d jobs in", env.consumed, env.advanced));
-      return;
-    end
+    bit reached;
+    wait_halt_noted(1500000, halting.num, reached);
+    if (!reached) return;
     if (env.halts.size() == 0 || env.halts[0] != halting.seq) begin
       stn_tb_report::fail(halting.num, "earliest halting job", $sformatf("index %0d", halting.index),
                           env.halts.size() == 0 ? "none" : $sformatf("index %0d",
