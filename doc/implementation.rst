@@ -446,13 +446,13 @@ corner report on the current RTL.
      - Utilization
      - Result
    * - ``stn_siso``
-     - 3.402, 8.339
-     - -0.064, 0.023
+     - 4.412, 8.552
+     - 0.312, 0.145
      - 0, 0
-     - 2, 1
-     - 39,155, 9
-     - 38%
-     - fail, hold, slew and capacitance, edge placement (see below)
+     - 0, 0
+     - 35,506, 9
+     - 36%
+     - pass, third run of the final RTL (see below)
    * - ``stn_llrmem``
      - 1.300, 4.197
      - 0.275, 0.133
@@ -534,9 +534,79 @@ padding. The detailed router reached zero violations in 24 iterations
 antenna repair then fixed 10 nets, and the router cleared the 86 violations
 of the repaired routes in 23 more iterations.
 
-``stn_siso`` with the macros on the core edges (``syn/orfs/macro_edges.tcl``)
-routes clean but fails on one hold path, two slew violations and one
-capacitance violation. This is the second layout of the final RTL. The
+``stn_siso`` passes, with no slew or capacitance violation left, in its
+third layout of the final RTL, 1 h 31 min with three threads from its own
+synthesis. All nine macros sit on the top and bottom edges of the wider core,
+and the hold repair aims past zero at the macro inputs alone (the macro hold
+uncertainty of the settings above). The add-compare-select loops have 6.924
+ns (forward) and 6.089 ns (backward) of setup slack at the slow corner. The
+hold repair after clock-tree synthesis inserted 2,047 delay cells for 1,501
+endpoints and ended at 0.200 ns. The global route had no overflow, and its
+antenna repair inserted 224 jumpers and 62 diodes (244 violations, then 43,
+5, 2 and none). The detailed router reached zero violations in seven
+iterations (16,484, 4,343, 3,440, 79, 1, 1, 0). Two rounds of antenna repair
+followed, with 55 diodes on 42 violations and 3 diodes on 2, and the router
+cleared the repaired routes each time (536, 51, 50, 0, then 17, 0).
+
+Hold at the macro inputs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second layout of the final RTL lost 0.46 ns of hold slack at a macro
+input between the estimate of its last hold repair and the routed design.
+Its build folder did not survive, so that path could not be read again.
+We read the same kind of path in the third run instead, with
+``syn/orfs/macro_hold.tcl`` on the design after clock-tree synthesis
+(placement parasitics) and after routing (extracted parasitics), both
+without the macro hold uncertainty. The worst macro input of the routed
+design is ``A_DIN[2]`` of a state-metric macro on the bottom edge, driven by
+``alpha_wdata_r[34]`` through two delay cells and a buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Slow corner, ns
+     - After clock tree
+     - Routed
+     - Change
+   * - Launch clock at the register
+     - 1.87
+     - 1.18
+     - -0.69
+   * - Data path, register to macro pin
+     - 1.92
+     - 1.73
+     - -0.19
+   * - Capture clock at the macro
+     - 1.60
+     - 1.10
+     - -0.50
+   * - Macro hold time
+     - 0.60
+     - 0.77
+     - +0.17
+   * - Hold slack
+     - 1.59
+     - 1.04
+     - -0.55
+
+The fast corner of the same pin went from 0.815 to 0.485 ns. The loss has
+three parts of about equal size. The placement estimate overstates the wire
+load (0.06 pF on the last delay cell, 0.03 pF routed) and so the delay of
+the data path, which the repair counts towards hold. It overstates the clock
+wires of the register side more than those of the macro side, so the launch
+clock lost 0.19 ns more than the capture clock. The routed slews are
+sharper (0.30 against 0.50 ns at the data pin, 0.12 against 0.20 ns at the
+clock pin), and the macro's hold time grows with them by 0.17 ns. The
+address pins of the same macro lost 0.27 ns (``B_ADDR[1]``) and 0.46 ns
+(``A_ADDR[0]``) at the slow corner. A repair that meets 0.2 ns on estimated
+wires therefore leaves macro inputs short after routing, while ordinary
+flop inputs, with hold times near zero and little slew dependence, keep
+their margin. The hold uncertainty of 0.5 ns at the macro clock pins covers
+that loss on the macro inputs without delay cells elsewhere.
+
+The second layout, with the macros on the core edges of the square core, routed clean but failed on one hold path, two slew
+violations and one capacitance violation. The
 add-compare-select loops have 5.405 ns (forward) and 5.575 ns (backward) of
 setup slack at the slow corner. The run took 3 h 30 min with three threads
 after the synthesis of ``make pnr-ports``, with the tie-cell script, while
