@@ -26,16 +26,14 @@ manager. Encode jobs share the ring and run beside the decoder.
 
 This is release 0.9, and the `VERSION` register reads 0x00000009. Release 1.0
 waits for the unit layouts. Of the nine layout units (`stn_esd` is laid out
-inside `stn_siso`), `stn_enc`, `stn_sched`, `stn_llrmem`, `stn_qpp` and
-`stn_stop` have passed `make pnr` on the final RTL. `stn_siso` fails its second layout of the
-final RTL, with the macros on the core edges, on one hold path and three slew
-and capacitance violations at SRAM macro pins, `stn_csr` fails two attempts,
-the first on hold at the write-data pins of its ring macro, and `stn_ratedm`
-and `stn_dma` have no finished layout yet (see the known issues). The `stn_sched`, `stn_csr` and
-`stn_stop` sources changed after their layout runs started only in
-assertions inside `ifndef SYNTHESIS`, so their netlists are the ones laid
-out. Every feature is built, and
-no data corruption or hang is known.
+inside `stn_siso`), `stn_enc`, `stn_sched`, `stn_llrmem`, `stn_qpp`,
+`stn_stop` and `stn_siso` have passed `make pnr` on the final RTL. `stn_csr`
+failed its first two layouts on hold at the write-data pins of its ring
+macro, and `stn_ratedm` and `stn_dma` have no finished layout yet (see the
+known issues). The `stn_sched`, `stn_csr` and `stn_stop` sources changed
+after their layout runs started only in assertions inside `ifndef
+SYNTHESIS`, so their netlists are the ones laid out. Every feature is built,
+and no data corruption or hang is known.
 
 ## Features
 
@@ -165,12 +163,8 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | `stn_stop` layout on the final RTL, the same figures | 1.967 and 4.518 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_stop` |
 | `stn_qpp` layout on the final RTL, the same figures | 2.533 and 7.729 ns, 0.423 and 0.164 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_qpp` |
 | `stn_csr` layout on the final RTL, the same figures | 4.230 and 5.435 ns, -0.061 and 0.016 ns, 0, 0, 0 and 0 (fails) | slack at least 0, none | `make pnr UNIT=stn_csr` |
-| `stn_siso` layout on the RTL before the registered memory ports, the same figures | 4.536 and 8.825 ns, -0.089 and -0.035 ns, 0, 0, 17 and 29 (fails) | slack at least 0, none | `make pnr UNIT=stn_siso` |
-| `stn_siso` add-compare-select loops after routing on the RTL before the registered memory ports, forward and backward | 5.874 and 5.691 ns | at least 0 | `make pnr UNIT=stn_siso` |
-| `stn_siso` layout on the final RTL, with the registered memory ports, the same figures | 3.017 and 8.964 ns, 0.456 and 0.212 ns, 0, 0, 32 and 2 (fails) | slack at least 0, none | `make pnr UNIT=stn_siso` |
-| `stn_siso` add-compare-select loops after routing on the final RTL, forward and backward | 5.673 and 5.599 ns | at least 0 | `make pnr UNIT=stn_siso` |
-| `stn_siso` layout on the final RTL with the macros on the core edges, the same figures | 3.402 and 8.339 ns, -0.064 and 0.023 ns, 0, 0, 2 and 1 (fails) | slack at least 0, none | `make pnr UNIT=stn_siso` |
-| `stn_siso` add-compare-select loops after routing, macros on the core edges, forward and backward | 5.405 and 5.575 ns | at least 0 | `make pnr UNIT=stn_siso` |
+| `stn_siso` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 4.412 and 8.552 ns, 0.312 and 0.145 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_siso` |
+| `stn_siso` add-compare-select loops after routing, forward and backward | 6.924 and 6.089 ns | at least 0 | `make pnr UNIT=stn_siso` |
 | port paths of every unit after the flow's synthesis, worst slack of any path between a port and a register | 5.42 ns (`stn_qpp`, input to register) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
 | netlist from X through reset, every control output known | pass | pass | `make gls` |
 | netlist replay of test `gls` from X (K = 40, a HARQ pair at K = 512, an encode job, a K = 512 job with the CRC stop and early state decision, a SLVERR in a soft-buffer write-back and a DECERR part-way through a soft-buffer read, each with the dependent job held until RESUME, a reset in a decode with the ring full and one with eight read bursts outstanding and a write burst open, each followed by an access in the first cycle and one more job, the last with three circular-buffer walks) against the model | pass, 17,960 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
@@ -272,12 +266,13 @@ the accuracy note, and the mutant table in the mutant note.
   class.
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
-- Only `stn_enc`, `stn_sched`, `stn_llrmem`, `stn_qpp` and `stn_stop` have
-  passed `make pnr UNIT=<unit>` on the final RTL (implementation note,
-  section "Layout results"). `stn_ratedm` was in detailed routing when its
-  first run was stopped, and `stn_dma` has not been laid out on the final
-  RTL, because it never runs beside `stn_stop` on this machine. Every unit
-  passed the port-path check (`make pnr-ports`) on the final RTL.
+- `stn_csr`, `stn_ratedm` and `stn_dma` have not passed `make pnr
+  UNIT=<unit>` on the final RTL (implementation note, section "Layout
+  results"). The first routed runs of `stn_dma` and `stn_ratedm` were stopped
+  in detailed routing, `stn_dma` with 50 Metal3 spacing faults between pins
+  and the power ring that no router iteration cleared, and both units now
+  leave 25 um around the core. Every unit passed the port-path check (`make
+  pnr-ports`) on the final RTL.
 - `stn_csr` fails `make pnr UNIT=stn_csr` in two attempts. The first (2 h
   35 min with two threads) routes clean with no slew or capacitance violation
   and gives the best figures, but fails on hold at the slow corner, -0.061 ns
@@ -288,56 +283,16 @@ the accuracy note, and the mutant table in the mutant note.
   stopped in clock-tree synthesis when its hold repair reached the maximum
   buffer count (RSZ-0060) after 6,726 delay cells. That margin is not kept in
   `syn/orfs/config.mk`.
-- The `stn_siso` layout of the RTL before the registered memory ports
-  (`make pnr UNIT=stn_siso`, 2 h 53 min with three threads after the
-  synthesis of `make pnr-ports`) routed with no router violation and 4.536 ns
-  of setup slack at the slow corner, and the access-strobe path of the earlier
-  runs is gone. It fails on -0.089 ns of hold slack at the slow corner and
-  -0.035 ns at the fast one (data inputs of the state-metric macros), 17
-  maximum-slew violations at address and enable pins of the state-metric and
-  boundary-metric macros, and 29 maximum-capacitance violations at the read
-  data outputs of the state-metric macros. The unit skips the repair after
-  global routing (`SKIP_INCREMENTAL_REPAIR`, kept since an earlier run hit
-  OpenROAD's GRT-0183), so none of these is repaired on routed wires. A
-  second run from the same clock tree with that repair back on stopped in it
-  on GRT-0183 again. The RTL now registers every input of the engine's
-  memories and the read data of the state-metric and boundary macros, and
-  the unit's hold repair aims 0.4 ns past zero. The layout of that RTL
-  (2 h 16 min with three threads) meets setup and hold (3.017 and 0.456 ns
-  at the slow corner, 0.212 ns of hold at the fast one) with no router
-  violation, but fails on 32 maximum-slew violations at inputs of two
-  state-metric macros and one boundary-metric macro, and 2
-  maximum-capacitance violations at macro read-data outputs. The pins of
-  those state-metric macros face the 40 um channels between the stacked
-  macros, which the halos keep free of cells, so their drivers sit 50 to
-  540 um away. 15 of the 32 pins are driven by delay cells of the hold
-  repair after clock-tree synthesis and the rest by buffers of the repair
-  after placement, and no repair runs on the routed wires. The second
-  layout of the final RTL (`make pnr UNIT=stn_siso`, 3 h 30 min with three
-  threads) places every macro on the top or bottom core edge or
-  in a row across the middle, pins towards the core (`syn/orfs/macro_edges.tcl`).
-  It routes clean with 3.402 ns of setup slack at the slow corner, and the
-  state-metric macro pins have no slew violation left. It still fails on
-  -0.064 ns of hold slack at the slow corner (0.023 ns at the fast one) on
-  `B_ADDR[1]` of one state-metric macro, a path with one placement buffer
-  and no delay cell, and on two maximum-slew violations (worst 0.69 ns
-  against 0.60 ns) and one maximum-capacitance violation (0.07 pF against
-  0.064 pF) at pins of the decided-state macro in the middle row, on
-  wires of 300 to 430 um. No repair runs on the routed wires of this
-  unit. The best figures over the two layouts of the final RTL are 3.402 ns of
-  setup slack and 3 slew and capacitance violations (this run) and 0.456 ns
-  of hold slack (the first run).
 - `stn_csr` stopped once in the antenna repair after global routing on the
   same GRT-0183 fault, so it repairs antennas after detailed routing only
   (two rounds, 355 diodes, in its first layout).
 - Before layout, 288 pins violate the maximum slew (`make timing`), all of
   them bit masks of the word-1 macros of `stn_llrmem`, each mask net driven
   by one small cell for its bank. `stn_llrmem`, `stn_enc` and `stn_sched`
-  have none after routing, and `stn_siso` had 32 in its first layout of
-  the final RTL and 2 in its second. `stn_llrmem` and
-  `stn_siso` repair with a margin of 30% on slew and 20% on
-  capacitance (40% for `stn_llrmem`), and `pnr_report.py` fails a unit with
-  any violation left.
+  have none after routing, and neither has `stn_siso`, which had 32 and 2 in
+  its first two layouts of the final RTL. `stn_llrmem` and `stn_siso` repair
+  with a margin of 30% on slew and 40% on capacitance, and `pnr_report.py`
+  fails a unit with any violation left.
 - The netlist test runs early state decision at T = 60 from the first
   iteration, not at the firmware setting T = 80, S = 4, which decided no
   stage in the first 50 K = 512 channels of the test's draw, 47 of which the
