@@ -871,11 +871,14 @@ every burst and every error response, and each failed job is judged on them:
 
 The interface note leaves free which status a job reports when two of its
 streams answer with an error. ``err_double`` therefore accepts either
-stream's status when both answered, and requires the halt and
-soft-buffer-invalid bits, which all three load streams set. The held-back
+stream's status, and requires the halt and soft-buffer-invalid bits, which
+all three load streams set. Both armed errors of each of its first three
+cases must answer, or the test fails as a test precondition. The held-back
 write response makes the read error come first, and the read error is
 placed 384 bytes into its stream, so that it is read while that response is
-still held. An encode job reads all
+still held. In the combining job both reads are armed on their first beat,
+because a DECERR burst in the middle of one stream ends the load before the
+other stream reaches a word in its middle. An encode job reads all
 its input before it writes, and a decode job ends in its load before its
 output, so in the last two cases of ``err_double`` the armed write must
 never be reached and no burst of its stream may appear.

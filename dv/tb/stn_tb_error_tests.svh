@@ -729,11 +729,13 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     x.what = "soft-buffer read SLVERR at k0 + 384, then the held DECERR of the first write";
     err_double_case(x, '{STATUS_AXI_SB_RD, STATUS_AXI_SB_WR}, STREAM_SB_RD);
 
-    // LLR and soft-buffer reads of one combining job both answered with an error
+    // LLR and soft-buffer reads of one combining job both answered with an error. Both are
+    // armed on the first beat because a DECERR burst in the middle of either stream ends the
+    // load before the other stream reaches its armed word.
     x = err_decode_job(stn_qpp_table::k_at(env.range(60, 150)), 1'b1, 1'b1, 1, "");
-    err_arm(x, STREAM_SB_RD, AT_MIDDLE, 1'b1);
-    err_arm(x, STREAM_LLR_RD, AT_MIDDLE, 1'b1);
-    x.what = "LLR read and soft-buffer read DECERR in the middle";
+    err_arm(x, STREAM_SB_RD, AT_FIRST, 1'b1);
+    err_arm(x, STREAM_LLR_RD, AT_FIRST, 1'b1);
+    x.what = "LLR read and soft-buffer read DECERR on the first beat";
     err_double_case(x, '{STATUS_AXI_LLR_RD, STATUS_AXI_SB_RD}, -1);
 
     // A load error ends the job before its output, so an error armed on it never answers
@@ -755,7 +757,8 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     finish_jobs(200000);
   endtask
 
-  // The first stream must answer first. When both answer, either status is allowed.
+  // The first stream must answer first, and every armed error must answer, so either
+  // status is allowed
   task err_double_case(stn_tb_job x, status_e allowed[$], int first_id);
     stn_tb_job list[$];
     stn_tb_job dependents[$];
@@ -781,18 +784,14 @@ class stn_tb_error_tests extends stn_tb_host_tests;
       if (err_owns(x, err_events[i].id, err_events[i].addr)) ids.push_back(err_events[i].id);
     end
     foreach (faults[i]) fired += int'(faults[i].fired);
+    stn_tb_report::check_int(x.num, "test precondition: armed error responses answered",
+                             faults.size(), fired);
     if (ids.size() == 0 || (first_id >= 0 && ids[0] != first_id)) begin
       stn_tb_report::fail(x.num, "test precondition: first error response", $sformatf("ID %0d",
                           first_id), ids.size() == 0 ? "none" : $sformatf("ID %0d", ids[0]));
     end
     if (fired == 2) stn_tb_cover::hit("err_two_streams_answered");
     if (fired == 2 && first_id >= 0) stn_tb_cover::hit("err_read_then_write");
-    if (fired < 2 && ids.size() != 0) begin
-      // Only one stream answered, so only its status is right
-      status_e only = status_e'(8'h10 + 8'(ids[0]));
-      allowed.delete();
-      allowed.push_back(only);
-    end
     err_judge(x, list, allowed, 1'b0);
     env.mem.faults.delete();
   endtask
