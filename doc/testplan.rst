@@ -745,7 +745,10 @@ test                         finding checks
                                      behind: status, SB_INVALID, HALT, the halt and
                                      resume checks after a hold, every job around
                                      it against the model, and the error checks
-                                     below
+                                     below. A seventh round puts the failed job
+                                     first in the ring, with the encode job
+                                     behind, so that its CYCLES is checked
+                                     exactly against the ``o_irq`` rise
 ``err_sbrd``                 DR5     the same on the soft-buffer read: combining
                                      jobs with and without SB_WRITE, one of
                                      three walks, and a first transmission whose
@@ -760,14 +763,20 @@ test                         finding checks
                                      decoded, and the soft buffer of a job with
                                      SB_WRITE whole
 ``err_encrd``, ``err_encwr`` ---     the same on the encoder input read and output
-                                     write, with decode jobs ahead and behind
+                                     write, with decode jobs ahead and behind.
+                                     ``err_encrd`` has the seventh round too, with
+                                     a K = 6,144 encode job failing on its last
+                                     read beat while the decode job behind it
+                                     loads
 ``err_double``               DR5     two errors in one job: an LLR or soft-buffer
                                      read error followed by the held-back error
                                      response of an earlier soft-buffer write
-                                     burst, LLR and soft-buffer read errors in one
-                                     combining job, and a read error that ends a
-                                     decode or encode job with an error armed on
-                                     its output, which must never be written
+                                     burst, LLR and soft-buffer read DECERR on the
+                                     first beat of each stream in one combining
+                                     job, and a read error that ends a decode or
+                                     encode job with an error armed on its output,
+                                     which must never be written. Every error
+                                     armed in the first three cases must answer
 ``err_halt_queue``           DR5     a soft-buffer write error and an LLR read
                                      DECERR in the middle of a load with ten jobs
                                      behind (two transmissions on the damaged soft
@@ -829,13 +838,15 @@ job, the job with the error, the next transmission of its block on its soft
 buffer when it halts, and a decode job behind. A round of ``err_encrd`` or
 ``err_encwr`` has decode jobs on both sides of the failed encode job. The six
 rounds of a test put SLVERR and then DECERR on the first, middle and last
-beat or response of the stream. A DECERR read answers every beat of its
-burst, every errored read beat carries inverted data and a DECERR write burst
-is not stored, so a block that used the data of an errored beat would write
-a wrong soft-buffer value. Soft-buffer errors fall in walk order, and the
-first and last words of a walk are different words because the jobs use
-rv 1 with Ncb in (48R, 56R], which puts k0 at 16R. The last read of a job of
-several walks is in its last walk, of SB_OUT.
+beat or response of the stream. ``err_llr``, ``err_sbrd``, ``err_sbwr`` and
+``err_encrd`` add a seventh round, described with the CYCLES check below. A
+DECERR read answers every beat of its burst, every errored read beat carries
+inverted data and a DECERR write burst is not stored, so a block that used
+the data of an errored beat would write a wrong soft-buffer value.
+Soft-buffer errors fall in walk order, and the first and last words of a
+walk are different words because the jobs use rv 1 with Ncb in (48R, 56R],
+which puts k0 at 16R. The last read of a job of several walks is in its last
+walk, of SB_OUT.
 
 A port monitor records the request, handshake and last beat or response of
 every burst and every error response, and each failed job is judged on them:
@@ -858,7 +869,14 @@ every burst and every error response, and each failed job is judged on them:
   beat or response, CYCLES must equal the cycle before the ``o_irq`` rise
   less the first ARVALID of its first input burst (interface note, section
   "Completion"). Otherwise its completion may have waited for the jobs
-  ahead, which is not counted, and the rise bounds CYCLES from above only,
+  ahead, which is not counted, and the rise bounds CYCLES from above only.
+  In the first six rounds the job ahead is always still running, so the
+  seventh round puts the failed job first in the ring, and the test fails as
+  a test precondition when no failed job was checked exactly. Jobs behind a
+  decode job start only after its load has ended, so in that round of
+  ``err_llr``, ``err_sbrd`` and ``err_sbwr`` the encode job runs after the
+  failed job and no company is asked for. In ``err_encrd`` the decode job
+  behind loads beside the failed encode job,
 * after a load error (ID 0, 1 or 2) each byte of SB_OUT holds its old value
   or the value after one of the job's walks, from the model's rate recovery
   with the LLRs of the first walks, and no byte is written more often than
@@ -889,12 +907,12 @@ burst lies in a buffer of a job that is still queued, so a burst of the
 failed job inside the buffer of another queued job would not be caught.
 
 Each ``err_*`` test was also run once on a scratch copy of the testbench
-with one fault planted in the model or in an expected value, and failed. The
-exact CYCLES check of the oldest job was not run against a planted fault. The
-run times are the simulator's CPU seconds on seed 1 (``dv/tb/run_list.sh``
-plusargs, two runs in parallel on a machine running three layout jobs and
-other builds, wall times 21 to 42 seconds). The ten runs of the regression
-list pass.
+with one fault planted in the model, in an expected value or in the
+testbench, and failed. The run times are the simulator's CPU seconds on
+seed 1 (``dv/tb/run_list.sh`` plusargs, two runs in parallel on a machine
+running layout jobs and other builds, wall times 14 to 140 seconds as the
+load changed). The ten runs of the regression list pass, in 7 to 16
+seconds of CPU time each.
 
 ==================== ============================================== ========
 test                 fault planted in the copy                      run time
@@ -913,6 +931,17 @@ test                 fault planted in the copy                      run time
                      write error
 ``err_double``       only the second stream's status allowed when   17 s
                      both answered
+``err_double``       the held soft-buffer write error of the first  15 s
+                     case never answers
+``err_double``       the two reads of the combining job armed in    17 s
+                     the middle of their streams
+``err_llr``          CYCLES read by the host 250 higher, and the    13 s
+                     same in ``err_sbrd``, ``err_sbwr`` and
+                     ``err_encrd`` (9 to 14 s)
+``err_llr``          CYCLES read by the host one higher, caught     11 s
+                     by the exact check of the seventh round, and
+                     the same in ``err_sbrd``, ``err_sbwr`` and
+                     ``err_encrd`` (9 to 13 s)
 ``err_halt_queue``   the model sets no halt after a soft-buffer     13 s
                      write or LLR read error
 ==================== ============================================== ========

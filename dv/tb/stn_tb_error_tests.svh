@@ -36,6 +36,7 @@ class stn_tb_error_tests extends stn_tb_host_tests;
   stn_job_result err_clean[int];
   stn_tb_window  err_sb_window[int];
   int            err_cases;
+  int            err_cycles_exact;  // failed jobs whose CYCLES met the o_irq rise exactly
   bit            err_irq_alone;  // only the failed job of the round interrupts
 
   function new(stn_tb_env env, int jobs, string latency_file);
@@ -523,6 +524,7 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     $display("ERROR job %0d: CYCLES %0d, o_irq rise %0d cycles after the first request, %s",
              x.num, cycles, rise - shown, oldest ? "oldest job" : "behind unposted jobs");
     stn_tb_cover::hit(oldest ? "err_cycles_by_irq" : "err_cycles_waited");
+    err_cycles_exact += int'(oldest);
   endfunction
 
   function bit err_allowed(status_e seen, status_e allowed[$]);
@@ -625,22 +627,34 @@ class stn_tb_error_tests extends stn_tb_host_tests;
   // Each round has a decode job ahead that runs to its limit, an encode job beside it (or,
   // for an encoder stream, decode jobs on both sides), the failed job, and jobs behind it.
   // A halting job has the next transmission of its block queued behind on its soft buffer.
+  // A job that fails in its load is never the oldest behind the job ahead, so the load
+  // streams and the encoder read add a round with the failed job first in the ring, to
+  // check its CYCLES exactly against the o_irq rise.
   task err_stream_test(stream_e s);
+    bit oldest_round = s inside {STREAM_LLR_RD, STREAM_SB_RD, STREAM_SB_WR, STREAM_ENC_RD};
     err_start();
     for (int round = 0; round < 6; round++) begin
       err_round(s, round >= 3, at_e'(round % 3), round);
     end
+    if (oldest_round) begin
+      err_round(s, env.range(0, 1) == 1, s == STREAM_ENC_RD ? AT_LAST : AT_MIDDLE, 6, 1'b1);
+    end
     env.auto_resume = 1'b1;
     finish_jobs(200000);
-    stn_tb_report::check_int(-1, "failed jobs judged", 6, err_cases);
+    stn_tb_report::check_int(-1, "failed jobs judged", oldest_round ? 7 : 6, err_cases);
+    if (oldest_round && err_cycles_exact == 0) begin
+      stn_tb_report::fail(-1, "test precondition: CYCLES of a failed job against its o_irq rise",
+                          "checked as the oldest job", "never");
+    end
   endtask
 
-  task err_round(stream_e s, bit decerr, at_e at, int round);
+  task err_round(stream_e s, bit decerr, at_e at, int round, bit first = 1'b0);
     stn_tb_job list[$];
     stn_tb_job others[$];
     stn_tb_job dependents[$];
     stn_tb_job x;
     stn_tb_job ahead;
+    stn_tb_job beside;
     bit        encoder = s inside {STREAM_ENC_RD, STREAM_ENC_WR};
     bit        sb_write = round % 2 == 0;
     bit        harq = round % 3 == 2;
@@ -654,15 +668,19 @@ class stn_tb_error_tests extends stn_tb_host_tests;
 
     // The load of the failed job is timed to end with the decode ahead, so at its last beat
     // or response a long encode job runs beside a shorter decode
-    ahead = err_long_job(stn_qpp_table::k_at(at == AT_LAST ? env.range(85, 95)
-                                                           : env.range(100, 140)));
-    list.push_back(ahead);
+    if (!first) begin
+      ahead = err_long_job(stn_qpp_table::k_at(at == AT_LAST ? env.range(85, 95)
+                                                             : env.range(100, 140)));
+      list.push_back(ahead);
+      others.push_back(ahead);
+    end
     if (encoder) begin
-      x = err_encode_job(k, "");
+      x = err_encode_job(first ? K_MAX : k, "");
     end else begin
-      if (at == AT_LAST) list.push_back(err_encode_job(K_MAX, "beside", 32767));
-      else list.push_back(err_encode_job(env.gen.pick_k(30), "beside"));
-      others.push_back(list[$]);
+      if (at == AT_LAST || first) beside = err_encode_job(K_MAX, "beside", 32767);
+      else beside = err_encode_job(env.gen.pick_k(30), "beside");
+      others.push_back(beside);
+      if (!first) list.push_back(beside);
       case (s)
         STREAM_SB_RD: begin
           // A HARQ job, or a first transmission that reads its own output back
@@ -678,8 +696,12 @@ class stn_tb_error_tests extends stn_tb_host_tests;
       x = err_decode_job(k, sb_write, harq, walks, "");
     end
     err_arm(x, s, at, decerr);
-    others.push_back(ahead);
     list.push_back(x);
+
+    // Jobs behind a decode job start only once its load has ended, so with the failed job
+    // first in the ring the encode job runs after it and no company is asked for. A failed
+    // encode job first in the ring has the load of the decode job behind beside its last read.
+    if (first && !encoder) list.push_back(beside);
     if (x.exp.halt) begin
       dependents.push_back(err_dependent(x));
       list.push_back(dependents[0]);
@@ -699,7 +721,7 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     env.advance_pi();
     if (x.exp.halt) err_halt_point(x, dependents, env.range(1000, 3000));
     env.drain(1500000);
-    err_judge(x, others, '{x.exp.status});
+    err_judge(x, others, '{x.exp.status}, !first || encoder);
     err_irq_alone = 1'b0;
     check_fault_fired(x);
   endtask
