@@ -36,6 +36,7 @@ class stn_tb_error_tests extends stn_tb_host_tests;
   stn_job_result err_clean[int];
   stn_tb_window  err_sb_window[int];
   int            err_cases;
+  int            err_cycles_exact;  // failed jobs whose CYCLES met the o_irq rise exactly
   bit            err_irq_alone;  // only the failed job of the round interrupts
 
   function new(stn_tb_env env, int jobs, string latency_file);
@@ -523,6 +524,7 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     $display("ERROR job %0d: CYCLES %0d, o_irq rise %0d cycles after the first request, %s",
              x.num, cycles, rise - shown, oldest ? "oldest job" : "behind unposted jobs");
     stn_tb_cover::hit(oldest ? "err_cycles_by_irq" : "err_cycles_waited");
+    err_cycles_exact += int'(oldest);
   endfunction
 
   function bit err_allowed(status_e seen, status_e allowed[$]);
@@ -625,22 +627,34 @@ class stn_tb_error_tests extends stn_tb_host_tests;
   // Each round has a decode job ahead that runs to its limit, an encode job beside it (or,
   // for an encoder stream, decode jobs on both sides), the failed job, and jobs behind it.
   // A halting job has the next transmission of its block queued behind on its soft buffer.
+  // A job that fails in its load is never the oldest behind the job ahead, so the load
+  // streams and the encoder read add a round with the failed job first in the ring, to
+  // check its CYCLES exactly against the o_irq rise.
   task err_stream_test(stream_e s);
+    bit oldest_round = s inside {STREAM_LLR_RD, STREAM_SB_RD, STREAM_SB_WR, STREAM_ENC_RD};
     err_start();
     for (int round = 0; round < 6; round++) begin
       err_round(s, round >= 3, at_e'(round % 3), round);
     end
+    if (oldest_round) begin
+      err_round(s, env.range(0, 1) == 1, s == STREAM_ENC_RD ? AT_LAST : AT_MIDDLE, 6, 1'b1);
+    end
     env.auto_resume = 1'b1;
     finish_jobs(200000);
-    stn_tb_report::check_int(-1, "failed jobs judged", 6, err_cases);
+    stn_tb_report::check_int(-1, "failed jobs judged", oldest_round ? 7 : 6, err_cases);
+    if (oldest_round && err_cycles_exact == 0) begin
+      stn_tb_report::fail(-1, "test precondition: CYCLES of a failed job against its o_irq rise",
+                          "checked as the oldest job", "never");
+    end
   endtask
 
-  task err_round(stream_e s, bit decerr, at_e at, int round);
+  task err_round(stream_e s, bit decerr, at_e at, int round, bit first = 1'b0);
     stn_tb_job list[$];
     stn_tb_job others[$];
     stn_tb_job dependents[$];
     stn_tb_job x;
     stn_tb_job ahead;
+    stn_tb_job beside;
     bit        encoder = s inside {STREAM_ENC_RD, STREAM_ENC_WR};
     bit        sb_write = round % 2 == 0;
     bit        harq = round % 3 == 2;
@@ -654,15 +668,19 @@ class stn_tb_error_tests extends stn_tb_host_tests;
 
     // The load of the failed job is timed to end with the decode ahead, so at its last beat
     // or response a long encode job runs beside a shorter decode
-    ahead = err_long_job(stn_qpp_table::k_at(at == AT_LAST ? env.range(85, 95)
-                                                           : env.range(100, 140)));
-    list.push_back(ahead);
+    if (!first) begin
+      ahead = err_long_job(stn_qpp_table::k_at(at == AT_LAST ? env.range(85, 95)
+                                                             : env.range(100, 140)));
+      list.push_back(ahead);
+      others.push_back(ahead);
+    end
     if (encoder) begin
-      x = err_encode_job(k, "");
+      x = err_encode_job(first ? K_MAX : k, "");
     end else begin
-      if (at == AT_LAST) list.push_back(err_encode_job(K_MAX, "beside", 32767));
-      else list.push_back(err_encode_job(env.gen.pick_k(30), "beside"));
-      others.push_back(list[$]);
+      if (at == AT_LAST || first) beside = err_encode_job(K_MAX, "beside", 32767);
+      else beside = err_encode_job(env.gen.pick_k(30), "beside");
+      others.push_back(beside);
+      if (!first) list.push_back(beside);
       case (s)
         STREAM_SB_RD: begin
           // A HARQ job, or a first transmission that reads its own output back
@@ -678,8 +696,12 @@ class stn_tb_error_tests extends stn_tb_host_tests;
       x = err_decode_job(k, sb_write, harq, walks, "");
     end
     err_arm(x, s, at, decerr);
-    others.push_back(ahead);
     list.push_back(x);
+
+    // Jobs behind a decode job start only once its load has ended, so with the failed job
+    // first in the ring the encode job runs after it and no company is asked for. A failed
+    // encode job first in the ring has the load of the decode job behind beside its last read.
+    if (first && !encoder) list.push_back(beside);
     if (x.exp.halt) begin
       dependents.push_back(err_dependent(x));
       list.push_back(dependents[0]);
@@ -699,7 +721,7 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     env.advance_pi();
     if (x.exp.halt) err_halt_point(x, dependents, env.range(1000, 3000));
     env.drain(1500000);
-    err_judge(x, others, '{x.exp.status});
+    err_judge(x, others, '{x.exp.status}, !first || encoder);
     err_irq_alone = 1'b0;
     check_fault_fired(x);
   endtask
@@ -729,11 +751,13 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     x.what = "soft-buffer read SLVERR at k0 + 384, then the held DECERR of the first write";
     err_double_case(x, '{STATUS_AXI_SB_RD, STATUS_AXI_SB_WR}, STREAM_SB_RD);
 
-    // LLR and soft-buffer reads of one combining job both answered with an error
+    // LLR and soft-buffer reads of one combining job both answered with an error. Both are
+    // armed on the first beat because a DECERR burst in the middle of either stream ends the
+    // load before the other stream reaches its armed word.
     x = err_decode_job(stn_qpp_table::k_at(env.range(60, 150)), 1'b1, 1'b1, 1, "");
-    err_arm(x, STREAM_SB_RD, AT_MIDDLE, 1'b1);
-    err_arm(x, STREAM_LLR_RD, AT_MIDDLE, 1'b1);
-    x.what = "LLR read and soft-buffer read DECERR in the middle";
+    err_arm(x, STREAM_SB_RD, AT_FIRST, 1'b1);
+    err_arm(x, STREAM_LLR_RD, AT_FIRST, 1'b1);
+    x.what = "LLR read and soft-buffer read DECERR on the first beat";
     err_double_case(x, '{STATUS_AXI_LLR_RD, STATUS_AXI_SB_RD}, -1);
 
     // A load error ends the job before its output, so an error armed on it never answers
@@ -755,7 +779,8 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     finish_jobs(200000);
   endtask
 
-  // The first stream must answer first. When both answer, either status is allowed.
+  // The first stream must answer first, and every armed error must answer, so either
+  // status is allowed
   task err_double_case(stn_tb_job x, status_e allowed[$], int first_id);
     stn_tb_job list[$];
     stn_tb_job dependents[$];
@@ -781,18 +806,14 @@ class stn_tb_error_tests extends stn_tb_host_tests;
       if (err_owns(x, err_events[i].id, err_events[i].addr)) ids.push_back(err_events[i].id);
     end
     foreach (faults[i]) fired += int'(faults[i].fired);
+    stn_tb_report::check_int(x.num, "test precondition: armed error responses answered",
+                             faults.size(), fired);
     if (ids.size() == 0 || (first_id >= 0 && ids[0] != first_id)) begin
       stn_tb_report::fail(x.num, "test precondition: first error response", $sformatf("ID %0d",
                           first_id), ids.size() == 0 ? "none" : $sformatf("ID %0d", ids[0]));
     end
     if (fired == 2) stn_tb_cover::hit("err_two_streams_answered");
     if (fired == 2 && first_id >= 0) stn_tb_cover::hit("err_read_then_write");
-    if (fired < 2 && ids.size() != 0) begin
-      // Only one stream answered, so only its status is right
-      status_e only = status_e'(8'h10 + 8'(ids[0]));
-      allowed.delete();
-      allowed.push_back(only);
-    end
     err_judge(x, list, allowed, 1'b0);
     env.mem.faults.delete();
   endtask
