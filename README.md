@@ -261,6 +261,17 @@ the accuracy note, and the mutant table in the mutant note.
   `stn_csr` keeps ready out of reset, and a half-iteration ending in
   `stn_stop` with both verdict-queue entries full, which would need a third
   buffer (coverage note).
+- In `err_llr`, `err_sbrd` and `err_sbwr` the round whose failed job is
+  first in the ring, which checks its CYCLES exactly against the `o_irq`
+  rise, runs with no other job in another stage, because a job queued behind
+  a decode job starts only when that job's load has ended. The six other
+  rounds of each test keep that company. `err_encwr` never makes the exact
+  CYCLES check, only the bound against the completion read.
+- The second entry of the CRC sweep queue of `stn_stop` was never valid in
+  the regression runs sampled for it (`err_llr`, `err_decwr`, `random`,
+  `k40` and `crc_both_buffers`, seed 1), so the rules of the invariant
+  checker on that entry checked nothing there. The ownership proof's cover
+  task reaches a full queue, and no simulation cover point names it.
 - The saturation of the SRAM access counters is tested only with job totals
   preloaded by `make test-sched`, because no job makes 2^32 accesses of one
   class.
