@@ -1,4 +1,4 @@
-# Hold paths into the SRAM macros, with the clock arrival at both ends
+# SRAM MACRO PINS
 
 proc stn_macro_pins {clock} {
   set pins {}
