@@ -478,13 +478,13 @@ corner report on the current RTL.
      - 29%
      - pass (see below)
    * - ``stn_csr``
-     - 4.230, 5.435
-     - -0.061, 0.016
+     - 4.393, 5.499
+     - 0.380, 0.182
      - 0, 0
-     - 0, 0
-     - 34,699, 1
+     - 0, 2
+     - 34,570, 1
      - 38%
-     - fail, hold at the slow corner (see below)
+     - fail, two capacitance violations, third run (see below)
    * - ``stn_ratedm``
      -
      -
@@ -764,8 +764,28 @@ the first. One round of antenna repair then put 19 diodes on 14 violations,
 the router cleared the repaired routes in four iterations (361, 56, 28, 0),
 and the final antenna check found no violation.
 
-``stn_csr`` routes clean with no slew or capacitance violation but fails on
-hold at the slow corner. This is its first layout, 2 h 35 min with two
+``stn_csr`` meets setup and hold at both corners in its third layout and
+routes clean, but fails on two capacitance violations at read-data outputs
+of the ring macro, ``A_DOUT[16]`` (0.08 pF) and ``A_DOUT[15]`` (0.07 pF),
+against the 0.064 pF limit of a macro output. This unit has no capacitance
+margin, unlike ``stn_llrmem`` and ``stn_siso``, whose macro outputs failed
+the same way before. The run took 1 h 44 min with three threads, on a
+netlist in which ``VERSION`` reads 0x00010000 instead of the 0x00000009 of
+this revision, the only difference in its RTL. The hold repair after
+clock-tree synthesis, with the hold uncertainty of 0.4 ns at the macro clock
+pins, inserted 742 delay cells for 6,009 endpoints (678 in the first
+layout), and the one after global routing 22. The worst macro input had
+0.86 ns of hold slack at the slow corner and 0.60 ns at the fast one after
+clock-tree synthesis (placement parasitics, without the uncertainty), and
+0.38 and 0.18 ns after routing, so routing took about 0.45 ns from these
+paths, as in ``stn_siso``. The detailed router reached zero violations in
+23 iterations (13,564, 2,829, 2,043, 63, then 12 for sixteen iterations, 1,
+1, 1, 0). Four rounds of antenna repair followed, with 357 diodes on 286
+violations, 11 on 11, 2 on 2 and 1 on 1, and the router cleared the
+repaired routes each time.
+
+The first layout routes clean with no slew or capacitance violation but fails on
+hold at the slow corner. It took 2 h 35 min with two
 threads from its own synthesis, with the hold margin of 0.2 ns. The global
 route had no overflow, and by the unit's setting no antenna repair ran on it.
 The detailed router reached zero violations in seven iterations (13,520,
@@ -795,15 +815,31 @@ synthesis. Its hold repair found 8,112 endpoints under the margin, inserted
 6,726 delay cells (13.3% more cell area) and ended with RSZ-0060 (maximum
 buffer count reached), with 0.115 ns left on a register of the completion
 store. That setting was taken out of ``syn/orfs/config.mk`` again, so
-``make pnr UNIT=stn_csr`` runs with the margin of 0.2 ns of the first
-attempt, and the figures above are the best of the two.
+the unit kept the margin of 0.2 ns of the first attempt.
 
 ``stn_ratedm`` has no figures on the current RTL. Its first run (``make pnr
 UNIT=stn_ratedm``, two threads, from its own synthesis) reached the detailed
-router in 57 min. The global route had no overflow, and its antenna repair
-inserted 150 jumpers and 8 diodes (137 violations, then 5, 2 and none). The
-run was in the detailed router when it was stopped. ``stn_dma`` has passed the port-path check but was not laid out on the
-current RTL.
+router in 57 min, and a second run of the same RTL reached it again in this
+round, both stopped there. 55 of the 299 pins on the east edge of the second
+run's placement sat in line with a VDD rail, 0.29 um from the end of the
+rail's via stack in the outer power ring, the pattern that held
+``stn_dma`` (below), so that run was started over with the wider core
+margin. The third run, with the margin, routed globally with no overflow,
+and its antenna repair inserted 139 jumpers and 1 diode (126 violations,
+then 1, 1 and none). It was stopped in the detailed router after two
+iterations (19,885 and 5,605 violations), because it could not finish
+before the end of the session. Its build folder keeps every stage up to
+the global route, so it can be resumed from there.
+
+``stn_dma`` had not been laid out on the current RTL before this round. Its
+first run stopped in the detailed router with 50 violations left for
+twelve iterations, all of them Metal3 spacing faults between a pin on the
+east edge and the VDD ring (the router had gone 24,084, 3,802, 2,632, 129,
+then 50). The outer power ring ends 1 um inside the die edge and carries a
+via stack at every Metal1 rail, and a Metal3 pin that lies in line with a
+rail has no room to leave the edge. The unit has 991 ports, so dozens of
+pins land on rail rows. ``stn_dma`` and ``stn_ratedm`` therefore leave 25 um
+between the core and the die edge (``CORE_MARGIN``).
 
 Before layout, ``make timing`` finds 288 slew violations, all at the
 bit-mask inputs (``A_BM``) of ``stn_llrmem``. The 86 at the address inputs of

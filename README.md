@@ -28,9 +28,9 @@ This is release 0.9, and the `VERSION` register reads 0x00000009. Release 1.0
 waits for the unit layouts. Of the nine layout units (`stn_esd` is laid out
 inside `stn_siso`), `stn_enc`, `stn_sched`, `stn_llrmem`, `stn_qpp`,
 `stn_stop` and `stn_siso` have passed `make pnr` on the final RTL. `stn_csr`
-failed its first two layouts on hold at the write-data pins of its ring
-macro, and `stn_ratedm` and `stn_dma` have no finished layout yet (see the
-known issues). The `stn_sched`, `stn_csr` and `stn_stop` sources changed
+fails its third layout on two capacitance violations at the outputs of its
+ring macro, and `stn_ratedm` and `stn_dma` have no finished layout yet (see
+the known issues). The `stn_sched`, `stn_csr` and `stn_stop` sources changed
 after their layout runs started only in assertions inside `ifndef
 SYNTHESIS`, so their netlists are the ones laid out. Every feature is built,
 and no data corruption or hang is known.
@@ -162,7 +162,7 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | `stn_llrmem` layout on the final RTL, the same figures | 1.300 and 4.197 ns, 0.275 and 0.133 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_llrmem` |
 | `stn_stop` layout on the final RTL, the same figures | 1.967 and 4.518 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_stop` |
 | `stn_qpp` layout on the final RTL, the same figures | 2.533 and 7.729 ns, 0.423 and 0.164 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_qpp` |
-| `stn_csr` layout on the final RTL, the same figures | 4.230 and 5.435 ns, -0.061 and 0.016 ns, 0, 0, 0 and 0 (fails) | slack at least 0, none | `make pnr UNIT=stn_csr` |
+| `stn_csr` layout on the final RTL with `VERSION` at 0x00010000, the same figures | 4.393 and 5.499 ns, 0.380 and 0.182 ns, 0, 0, 0 and 2 (fails) | slack at least 0, none | `make pnr UNIT=stn_csr` |
 | `stn_siso` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 4.412 and 8.552 ns, 0.312 and 0.145 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_siso` |
 | `stn_siso` add-compare-select loops after routing, forward and backward | 6.924 and 6.089 ns | at least 0 | `make pnr UNIT=stn_siso` |
 | port paths of every unit after the flow's synthesis, worst slack of any path between a port and a register | 5.42 ns (`stn_qpp`, input to register) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
@@ -284,16 +284,17 @@ the accuracy note, and the mutant table in the mutant note.
   and the power ring that no router iteration cleared, and both units now
   leave 25 um around the core. Every unit passed the port-path check (`make
   pnr-ports`) on the final RTL.
-- `stn_csr` fails `make pnr UNIT=stn_csr` in two attempts. The first (2 h
-  35 min with two threads) routes clean with no slew or capacitance violation
-  and gives the best figures, but fails on hold at the slow corner, -0.061 ns
-  at worst on 26 write-data pins (`A_DIN`) of the ring macro, whose hold time
-  there is 0.83 ns. Each path is a register of the AXI4-Lite port and one
-  delay cell of the hold repair, which met its 0.2 ns margin on the estimated
-  wires. The second, from the same placement with a hold margin of 0.4 ns,
-  stopped in clock-tree synthesis when its hold repair reached the maximum
-  buffer count (RSZ-0060) after 6,726 delay cells. That margin is not kept in
-  `syn/orfs/config.mk`.
+- `stn_csr` fails `make pnr UNIT=stn_csr` in three attempts. The third
+  (1 h 44 min with three threads) routes clean and meets setup and hold at
+  both corners (0.380 ns of hold slack at the slow corner, with the hold
+  uncertainty at the macro clock pins of `syn/orfs/constraint.sdc`), but
+  fails on two maximum-capacitance violations at read-data outputs of the
+  ring macro, 0.08 and 0.07 pF against 0.064 pF. It ran on a netlist whose
+  `VERSION` reads 0x00010000, the only RTL difference from this revision.
+  The first attempt had no capacitance violation but failed on -0.061 ns of
+  hold at the ring macro's write-data pins, and the second, with a hold
+  margin of 0.4 ns on the whole unit, stopped in clock-tree synthesis after
+  6,726 delay cells (implementation note, section "Layout results").
 - `stn_csr` stopped once in the antenna repair after global routing on the
   same GRT-0183 fault, so it repairs antennas after detailed routing only
   (two rounds, 355 diodes, in its first layout).
