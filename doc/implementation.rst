@@ -780,7 +780,9 @@ clock-tree synthesis (placement parasitics, without the uncertainty), and
 0.38 and 0.18 ns after routing, so routing took about 0.45 ns from these
 paths, as in ``stn_siso``. The detailed router reached zero violations in
 23 iterations (13,564, 2,829, 2,043, 63, then 12 for sixteen iterations, 1,
-1, 1, 0). Four rounds of antenna repair followed, with 357 diodes on 286
+1, 1, 0). The 12 were the Metal3 spacing faults between east-edge pins and
+the VDD ring that held ``stn_dma`` (below), here at 0.415 um from the ring's
+via stacks, and the router cleared them only in its last iterations. Four rounds of antenna repair followed, with 357 diodes on 286
 violations, 11 on 11, 2 on 2 and 1 on 1, and the router cleared the
 repaired routes each time.
 
