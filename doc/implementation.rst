@@ -468,7 +468,7 @@ corner report on the current RTL.
      -
      -
      -
-     - no figures on the current RTL
+     - no figures on the current RTL, second run unfinished (see below)
    * - ``stn_stop``
      - 1.967, 4.518
      - 0.455, 0.188
@@ -842,6 +842,15 @@ via stack at every Metal1 rail, and a Metal3 pin that lies in line with a
 rail has no room to leave the edge. The unit has 991 ports, so dozens of
 pins land on rail rows. ``stn_dma`` and ``stn_ratedm`` therefore leave 25 um
 between the core and the die edge (``CORE_MARGIN``).
+
+The second run of ``stn_dma``, with that margin and three threads, started
+from its own synthesis (101,860 instances at the floorplan). The detailed
+router reached zero violations in seven iterations (24,318, 3,610, 2,210,
+71, 2, 2, 0), and the first round of antenna repair was cleared (802, 142,
+86, 0). The router was repairing the routes of the second antenna round
+(129 violations after its first iteration) when the session ended, so the
+run has no figures. Every stage up to the global route is kept in its build
+folder.
 
 Before layout, ``make timing`` finds 288 slew violations, all at the
 bit-mask inputs (``A_BM``) of ``stn_llrmem``. The 86 at the address inputs of

@@ -279,11 +279,13 @@ the accuracy note, and the mutant table in the mutant note.
   decode job. Coverage excludes that arm because assertions rule it out.
 - `stn_csr`, `stn_ratedm` and `stn_dma` have not passed `make pnr
   UNIT=<unit>` on the final RTL (implementation note, section "Layout
-  results"). The first routed runs of `stn_dma` and `stn_ratedm` were stopped
-  in detailed routing, `stn_dma` with 50 Metal3 spacing faults between pins
-  and the power ring that no router iteration cleared, and both units now
-  leave 25 um around the core. Every unit passed the port-path check (`make
-  pnr-ports`) on the final RTL.
+  results"). The first routed run of `stn_dma` was stopped in detailed
+  routing with 50 Metal3 spacing faults between pins and the power ring that
+  no router iteration cleared, and `stn_dma` and `stn_ratedm` now leave 25 um
+  around the core. With that margin, `stn_dma` reached zero router
+  violations and was repairing antennas, and `stn_ratedm` had finished its
+  global route, when their runs ended unfinished. Every unit passed the
+  port-path check (`make pnr-ports`) on the final RTL.
 - `stn_csr` fails `make pnr UNIT=stn_csr` in three attempts. The third
   (1 h 44 min with three threads) routes clean and meets setup and hold at
   both corners (0.380 ns of hold slack at the slow corner, with the hold
