@@ -110,7 +110,7 @@ because the mutant runner follows moved lines through the history.
 `PDK_ROOT` must name the folder that holds `ihp-sg13g2`, because `make test`
 reads the SG13G2 SRAM models for the RAM wrapper test. Verilator's C++
 objects are cached by ccache in `build/ccache`, and `make OBJCACHE=` builds
-without it. On an eight-core machine with one to two layouts running
+without it. On an eight-core machine with one layout running
 beside it, `.ci/run` ran for 23 minutes on a clean clone with an empty HOME.
 Lint, test (118 top-level runs, of which the one listed known issue failed
 as listed), elab, coverage (271 cover points), the 23 formal tasks with the
