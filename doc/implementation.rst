@@ -462,13 +462,13 @@ corner report on the current RTL.
      - 36%
      - pass, second run (see below)
    * - ``stn_dma``
-     -
-     -
-     -
-     -
-     -
-     -
-     - no figures on the current RTL, second run unfinished (see below)
+     - 1.388, 4.268
+     - 0.455, 0.188
+     - 0, 0
+     - 0, 0
+     - 71,092, 0
+     - 32%
+     - pass, second run (see below)
    * - ``stn_stop``
      - 1.967, 4.518
      - 0.455, 0.188
@@ -846,11 +846,10 @@ between the core and the die edge (``CORE_MARGIN``).
 The second run of ``stn_dma``, with that margin and three threads, started
 from its own synthesis (101,860 instances at the floorplan). The detailed
 router reached zero violations in seven iterations (24,318, 3,610, 2,210,
-71, 2, 2, 0), and the first round of antenna repair was cleared (802, 142,
-86, 0). The router was repairing the routes of the second antenna round
-(129 violations after its first iteration) when the session ended, so the
-run has no figures. Every stage up to the global route is kept in its build
-folder.
+71, 2, 2, 0). Two rounds of antenna repair followed, with 104 diodes and
+then 16 diodes on 6 nets, and the router cleared the repaired routes each
+time (802, 142, 86, 0, then 129, 19, 14, 0). The run passes, with no slew or
+capacitance violation, in 2 h 27 min from the floorplan on, laid out whole.
 
 Before layout, ``make timing`` finds 288 slew violations, all at the
 bit-mask inputs (``A_BM``) of ``stn_llrmem``. The 86 at the address inputs of

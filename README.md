@@ -27,9 +27,9 @@ manager. Encode jobs share the ring and run beside the decoder.
 This is release 0.9, and the `VERSION` register reads 0x00000009. Release 1.0
 waits for the unit layouts. Of the nine layout units (`stn_esd` is laid out
 inside `stn_siso`), `stn_enc`, `stn_sched`, `stn_llrmem`, `stn_qpp`,
-`stn_stop` and `stn_siso` have passed `make pnr` on the final RTL. `stn_csr`
-fails its third layout on two capacitance violations at the outputs of its
-ring macro, and `stn_ratedm` and `stn_dma` have no finished layout yet (see
+`stn_stop`, `stn_siso` and `stn_dma` have passed `make pnr` on the final
+RTL. `stn_csr` fails its third layout on two capacitance violations at the
+outputs of its ring macro, and `stn_ratedm` has no finished layout yet (see
 the known issues). The `stn_sched`, `stn_csr` and `stn_stop` sources changed
 after their layout runs started only in assertions inside `ifndef
 SYNTHESIS`, so their netlists are the ones laid out. Every feature is built,
@@ -165,6 +165,7 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | `stn_llrmem` layout on the final RTL, the same figures | 1.300 and 4.197 ns, 0.275 and 0.133 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_llrmem` |
 | `stn_stop` layout on the final RTL, the same figures | 1.967 and 4.518 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_stop` |
 | `stn_qpp` layout on the final RTL, the same figures | 2.533 and 7.729 ns, 0.423 and 0.164 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_qpp` |
+| `stn_dma` layout on the final RTL, the same figures | 1.388 and 4.268 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_dma` |
 | `stn_csr` layout on the final RTL with `VERSION` at 0x00010000, the same figures | 4.393 and 5.499 ns, 0.380 and 0.182 ns, 0, 0, 0 and 2 (fails) | slack at least 0, none | `make pnr UNIT=stn_csr` |
 | `stn_siso` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 4.412 and 8.552 ns, 0.312 and 0.145 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_siso` |
 | `stn_siso` add-compare-select loops after routing, forward and backward | 6.924 and 6.089 ns | at least 0 | `make pnr UNIT=stn_siso` |
@@ -280,15 +281,14 @@ the accuracy note, and the mutant table in the mutant note.
   class.
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
-- `stn_csr`, `stn_ratedm` and `stn_dma` have not passed `make pnr
-  UNIT=<unit>` on the final RTL (implementation note, section "Layout
-  results"). The first routed run of `stn_dma` was stopped in detailed
-  routing with 50 Metal3 spacing faults between pins and the power ring that
-  no router iteration cleared, and `stn_dma` and `stn_ratedm` now leave 25 um
-  around the core. With that margin, `stn_dma` reached zero router
-  violations and was repairing antennas, and `stn_ratedm` had finished its
-  global route, when their runs ended unfinished. Every unit passed the
-  port-path check (`make pnr-ports`) on the final RTL.
+- `stn_csr` and `stn_ratedm` have not passed `make pnr UNIT=<unit>` on the
+  final RTL (implementation note, section "Layout results"). The first
+  routed run of `stn_dma` was stopped in detailed routing with 50 Metal3
+  spacing faults between pins and the power ring that no router iteration
+  cleared, so `stn_dma` and `stn_ratedm` now leave 25 um around the core.
+  With that margin `stn_dma` passes, and the run of `stn_ratedm` ended after
+  its global route, unfinished. Every unit passed the port-path check (`make
+  pnr-ports`) on the final RTL.
 - `stn_csr` fails `make pnr UNIT=stn_csr` in three attempts. The third
   (1 h 44 min with three threads) routes clean and meets setup and hold at
   both corners (0.380 ns of hold slack at the slow corner, with the hold
