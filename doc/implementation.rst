@@ -849,7 +849,8 @@ router reached zero violations in seven iterations (24,318, 3,610, 2,210,
 71, 2, 2, 0). Two rounds of antenna repair followed, with 104 diodes and
 then 16 diodes on 6 nets, and the router cleared the repaired routes each
 time (802, 142, 86, 0, then 129, 19, 14, 0). The run passes, with no slew or
-capacitance violation, in 2 h 27 min from the floorplan on, laid out whole.
+capacitance violation, in 2 h 27 min with three threads from its own
+synthesis, laid out whole.
 
 Before layout, ``make timing`` finds 288 slew violations, all at the
 bit-mask inputs (``A_BM``) of ``stn_llrmem``. The 86 at the address inputs of
