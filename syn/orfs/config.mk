@@ -132,8 +132,10 @@ endif
 # With these margins the routed stn_llrmem still had 0.07 pF on a read-data
 # output of an extrinsic macro, against its 0.064 pF limit, and stn_siso the
 # same on a pin of its decided-state macro, so both units repair capacitance
-# 40% under the limit.
-ifneq ($(filter $(STN_TOP),stn_llrmem stn_siso),)
+# 40% under the limit. The routed stn_csr had 0.08 pF on two read-data outputs
+# of its ring macro, each with one load about 340 um away, and takes the same
+# margin.
+ifneq ($(filter $(STN_TOP),stn_llrmem stn_siso stn_csr),)
 export CAP_MARGIN = 40
 endif
 
