@@ -748,8 +748,12 @@ with early state decision off, and "lost" counts the frames that fail only
 with it. No run gained a frame.
 
 Each run of 96 frames took 3.5 to 6.2 minutes on three simulators of a
-shared machine. The sign-count rule at T = 80, which comes closest to the
-target, was run again on 480 other frames in 77 minutes:
+shared machine. All of these runs were made on the RTL before the engines
+registered their access strobes and memory ports, and they have not been
+repeated since. The top-level regression checks counters 0 to 9 of every job
+against the model on the current RTL (``make test-top``). The sign-count rule
+at T = 80, which comes closest to the target, was run again on 480 other
+frames in 77 minutes:
 
 .. code-block:: text
 
@@ -845,8 +849,9 @@ train_flip   -4.26       1,000  0.0030 5.38
   but neither variant is worth building for the iteration target.
 * The flipped-bit check passes words that the plain CRC would refuse, so it
   raises the rate of undetected errors. It let none through here, but in a
-  separate run of 2,000 frames at -4.26 dB (``Vstn_iter_study`` with
-  ``+STUDY_FRAMES=1000 +STUDY_TRAIN=32 +STUDY_FLIPS=8`` on seeds 1 and 2) it
+  separate run of 2,000 frames at -4.26 dB (the simulator of ``make
+  iter-study``, ``Vstn_iter_study``, with ``+STUDY_FRAMES=1000
+  +STUDY_TRAIN=32 +STUDY_FLIPS=8`` on seeds 1 and 2) it
   let one through, which is far above the rate of the plain CRC24A.
 
 The iteration target is therefore missed by the code itself at this operating

@@ -35,7 +35,7 @@ are on in every test were checked by those same runs.
        the output stage own their buffers until done, and a half-iteration
        with no free buffer waits.
      - ``crc_both_buffers`` (top level), ``test-stop`` ownership cases, the
-       owned-buffer write assertion in ``stn_stop``
+       owned-buffer write assertion ``a_write_owner`` of ``stn_stop``
      - passed: ``crc_both_buffers`` (6 jobs), ``make test-stop`` (3 seeds, and
        the write into an owned buffer tripped ``a_write_owner``)
    * - DR2
@@ -63,7 +63,9 @@ are on in every test were checked by those same runs.
        candidate only if it is reachable from this pass's accepted decisions
        of k - 1 and k - 2.
      - ``esd_high_snr`` (top level), the reachability assertions of
-       ``stn_esd`` and of the bound property checker, on in every test,
+       ``stn_esd`` (``a_reachable_one``, ``a_reachable_two`` and
+       ``a_reachable_origin``) and of the checker bound into it
+       (``a_reach_back`` and ``a_reach_ahead``), on in every test,
        ``make formal-esd``
      - passed: ``esd_high_snr``, ``make test-esd``, ``make test-siso``, and
        ``make formal-esd`` (k-induction at W = 10 and 20, every task PASS)
@@ -82,7 +84,8 @@ are on in every test were checked by those same runs.
        early-state-decision note (section "Formal proof") and on ``esd_k40``
    * - DR5
      - Two jobs combine into one soft buffer. A write error in the first
-       leaves the buffer partly updated and the second combines with it.
+       leaves the buffer partly updated and the second combines with it. A
+       read error part-way through the walk does the same.
      - high
      - Separate soft-buffer input and output addresses. A failed job marks the
        soft buffer invalid and dispatch halts until the host resumes.
@@ -109,10 +112,11 @@ are on in every test were checked by those same runs.
      - high
      - The state-metric array is two-port. Decided-state words are written
        once, in a cycle with no read.
-     - The no-double-access assertion of every RAM wrapper, on in all tests,
-       ``test-prim`` negative cases, the single-access assertion of the
-       decided-state memory in ``stn_esd``, the macro counts of ``make
-       elab-prim``, and the macros of the netlist of ``make synth``
+     - The no-double-access assertion of every single-port RAM wrapper
+       (``a_single_access``), on in all tests, ``test-prim`` negative cases,
+       the single-access assertion of the decided-state memory in ``stn_esd``
+       (``a_ram_single``), the macro counts of ``make elab-prim``, and the
+       macros of the netlist of ``make synth``
      - passed: ``make test-prim`` with its seven negative runs, every run of
        this table with the assertions on, and ``make elab-prim``. ``make
        synth`` maps each state-metric array to three two-port
@@ -144,7 +148,9 @@ are on in every test were checked by those same runs.
        T = 50, checked every job against the model and failed its own 15%
        check at T = 80 in each (0.08% with the CRC stop, with or without the
        sign count, 9.30% with the sign count alone, 3.83% without a stop), a
-       listed known issue (accuracy note, section "Energy run"). ``make
+       listed known issue (accuracy note, section "Energy run"). These
+       ``make energy`` runs were made on the RTL before the engines registered
+       their access strobes and memory ports and were not repeated. ``make
        esd-study`` ran every stop mode at the 1% point in the model (accuracy
        note, section "Saving under each stop rule")
    * - DR10
@@ -155,9 +161,9 @@ are on in every test were checked by those same runs.
      - Dispatch halts after any job with a soft-buffer output that fails
        before all its soft-buffer writes are acknowledged, including failures
        found at dispatch.
-     - ``axi_err_llr`` with the error on the first beat, ``param_errors``
-       with SB_WRITE, ``halt_several``
-     - passed: ``axi_err_llr``, ``param_errors``, ``halt_several``
+     - ``err_llr`` (an LLR read SLVERR on the first beat of a job with
+       SB_WRITE), ``param_errors`` with SB_WRITE, ``halt_several``
+     - passed: ``err_llr``, ``param_errors``, ``halt_several``
    * - DR11
      - A decided flag persists in the extrinsic word but the meaning of the
        word's value after the other decoder rewrites it is not defined.

@@ -413,7 +413,7 @@ held 50 runs. ``make test-siso`` on both seeds and ``make test-top`` on its
      - 214 passed, 0 failed, 20,059 stages decided
    * - ``make test-siso``, seed 2, 47 cases
      - 214 passed, 0 failed, 20,234 stages decided
-   * - latency at K = 6,144, decisions on
+   * - ``make test-siso``, latency at K = 6,144, decisions on
      - 1,580 cycles from the first input to ``o_done`` (W + 44)
    * - ``make timing-siso``, forward and backward loop slack
      - 8.702 and 8.649 ns with the unit, its start-state term and the port
@@ -421,7 +421,8 @@ held 50 runs. ``make test-siso`` on both seeds and ``make test-top`` on its
    * - ``make timing-siso``, worst setup slack of the engine
      - 6.518 ns, in the max-star trees of the extrinsic unit, so every path
        through ``stn_esd`` has at least that much
-   * - top level, the ``esd_*`` runs of ``dv/tests/cases/regression.list``
+   * - ``make test-top``, the ``esd_*`` runs of
+       ``dv/tests/cases/regression.list``
        (``esd_random`` and ``esd_k40`` on seeds 1 and 2, ``esd_crc_fail``,
        ``esd_high_snr``, ``esd_conflict``, ``esd_back_to_back`` and
        ``esd_after_reset`` on seed 1)
@@ -670,7 +671,7 @@ stages apart, and three inputs set all three register bits, so every state
 reaches every other state over such a gap. A decided bit needs stages ``j``
 and ``j + 1`` of one segment. The property of the whole constituent decoder
 is therefore the property of each segment, which the proof covers at W = 10
-and 20 and the simulations at every W of the table.
+and 20 and the simulations at the W of the jobs they run.
 
 Decided bits that arrive from the other decoder (DR4) are not an input of
 ``stn_esd``. The engine and top-level tests above exercise them.

@@ -568,14 +568,13 @@ All 37 rows ran again inside ``.ci/run`` in a clean clone of the RTL with the
 registered access strobes and the counter resets, before the registered
 memory ports of ``stn_siso``, with three layouts on the machine. They gave the
 same outcomes. 33 were killed, M01 was proved equivalent in 196 s and M26 in
-79 s, and M15 and M27 were waived. The whole ``.ci/run`` took 31 minutes. The
-later CI run of the README, section "Running the checks", on the RTL with the
-registered memory ports, passed all 37 rows again, and its per-row outcomes
-are not given here. In the ``.ci/run`` of the concurrent twins of the
-``stn_sched`` rules, 36 rows gave the outcomes of the table and M21 was cut
-by the 1,200 s limit behind three layouts. Run again alone, M21 was killed by
-an assertion in 546 s. The CI run of the README, section "Running
-the checks", passed all 37 rows again.
+79 s, and M15 and M27 were waived. The whole ``.ci/run`` took 31 minutes. A
+later ``.ci/run`` on the RTL with the registered memory ports passed all 37
+rows again, and its per-row outcomes are not given here. In the ``.ci/run``
+of the concurrent twins of the ``stn_sched`` rules, 36 rows gave the outcomes
+of the table and M21 was cut by the 1,200 s limit behind three layouts. Run
+again alone, M21 was killed by an assertion in 546 s. The CI run of the
+README, section "Running the checks", passed all 37 rows again.
 
 In every row the build took more than 90% of the time. Verilator flattens the
 design into a few large C++ files of the model's root, every mutation changes

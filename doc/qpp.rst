@@ -246,7 +246,8 @@ of ``k40`` with the pair (3, 2), which is not a permutation, fails in step 14
 on the assertion that ``stn_qpp_check`` accepts the pair.
 
 The proof does not reach these cases, which ``make test-qpp`` checks by
-simulation on every K of the table:
+simulation, the one-lane form at the seven K of its one-lane case and the
+others on every K of the table:
 
 * K above 128, where W is above 32 and the backward lanes jump between
   windows through the window anchors,
