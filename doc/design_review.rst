@@ -10,11 +10,16 @@ through the same job-edge cases before it was added. Each finding below
 changed the architecture.
 
 The column "test or run" names the test, assertion or run that covers the
-finding, and the last column gives the outcome of one run of each on the RTL
-of this revision. Top-level tests ran as
-``build/tb/obj/Vstn_tb_top +TEST=<name> +SEED=1`` with the job count of the
-regression list, and unit tests through their make targets. Assertions that
-are on in every test were checked by those same runs.
+finding, and the last column gives the outcome of one run of each. The
+top-level tests of the table ran on the RTL of this revision with the
+plusargs of ``dv/tb/run_list.sh``, seed 1 and the ``+JOBS`` value of the
+regression list (``acc_edges`` and ``acc_last_stage`` on seeds 1 and 2), and
+a count in parentheses gives the jobs that the run completed. ``make
+test-stop``, ``make test-qpp`` and ``make elab-prim`` ran on the same RTL. The
+other unit tests and the formal targets passed on it in the CI run given in
+the README, section "Running the checks". A row whose run was made on other
+RTL says so. Assertions that are on in every test were checked by those same
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +41,7 @@ are on in every test were checked by those same runs.
        with no free buffer waits.
      - ``crc_both_buffers`` (top level), ``test-stop`` ownership cases, the
        owned-buffer write assertion ``a_write_owner`` of ``stn_stop``
-     - passed: ``crc_both_buffers`` (6 jobs), ``make test-stop`` (3 seeds, and
+     - passed: ``crc_both_buffers`` (12 jobs), ``make test-stop`` (3 seeds, and
        the write into an owned buffer tripped ``a_write_owner``)
    * - DR2
      - A job with early state decision from iteration 1 reads decided-state
@@ -52,7 +57,7 @@ are on in every test were checked by those same runs.
        ``retransmit``, ``esd_back_to_back`` and ``esd_after_reset`` (top
        level), ``test-esd`` jobs after reset, ``esd_first`` of
        ``test-model``
-     - passed: ``retransmit`` (8 jobs), ``esd_back_to_back``,
+     - passed: ``retransmit`` (24 jobs), ``esd_back_to_back``,
        ``esd_after_reset``, ``make test-siso``, ``make test-esd``,
        ``make test-model``
    * - DR3
@@ -133,8 +138,10 @@ are on in every test were checked by those same runs.
      - passed: ``make test-llrmem``, and the counters of every job of the
        top-level runs of this table
    * - DR9
-     - With CRC stopping and at most three mean iterations, the thesis's
-       decision settings save nothing at the 1% frame-error-rate point.
+     - With CRC stopping and at most three mean iterations, the decision
+       settings of *Turbo Decoding with Early State Decisions* (Sections
+       5.1.3 and 5.1.4, decisions after three iterations at a threshold of
+       22 nat) save nothing at the 1% frame-error-rate point.
      - high
      - Decisions take effect in the pass that makes them. Start iteration and
        threshold are studied in the bit-exact model before the RTL. Three
@@ -183,7 +190,7 @@ are on in every test were checked by those same runs.
        12-bit extrinsic sums, and the systematic-plus-a-priori term is
        limited to 88 so every metric spread stays below 512.
      - ``test-siso`` saturated-input cases, ``strong_channel`` (top level)
-     - passed: ``make test-siso``, ``strong_channel`` (4 jobs)
+     - passed: ``make test-siso``, ``strong_channel`` (16 jobs)
    * - DR13
      - A registered access strobe reaches the counters a cycle after its
        access. If it also passed the counters' input register, the last
