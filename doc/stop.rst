@@ -57,7 +57,8 @@ Sweep and verdicts
 Finished half-iterations queue in order (at most two). The head is read in
 natural order from position F by ``stn_stop_reader`` and checked by
 ``stn_stop_crc`` at eight bits per cycle, so a sweep of K = 6,144 takes about
-770 cycles and fits inside the next half-iteration. The CRC register is kept
+770 cycles (at most 774 from ``i_hi_done`` to the verdict in ``make
+test-stop``) and fits inside the next half-iteration. The CRC register is kept
 aligned to its top bit, so lengths of 1 to 24 share one feedback tap. A head
 with CRC length 0 gets its verdict at once.
 
