@@ -3,11 +3,12 @@ Design review
 
 The architecture was reviewed before any RTL, with only the requirements and
 the architecture notes as input. Concrete cases were worked through it, and
-only faults that could be shown with a failing case were reported. A second
-reading of the architecture added DR10 to DR12. DR13 comes from the register
-that the engines put on their access strobes for timing, which was worked
-through the same job-edge cases before it was added. Each finding below
-changed the architecture.
+only faults that could be shown with a failing case were reported. The
+recomputation of the budgets stopped after its second finding, so the budgets
+beyond those two were not reviewed. A second reading of the architecture
+added DR10 to DR12. DR13 comes from the register that the engines put on
+their access strobes for timing, which was worked through the same job-edge
+cases before it was added. Each finding below changed the architecture.
 
 The column "test or run" names the test, assertion or run that covers the
 finding, and the last column gives the outcome of one run of each. The
