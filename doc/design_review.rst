@@ -210,4 +210,6 @@ runs.
        enable qualifier (a deliberate test bug) both tests stopped on
        ``a_take_quiet``. On a copy whose engine strobes also passed the input
        register both passed, because the end of a job leaves more than one
-       idle cycle before the next decode takes its counters.
+       idle cycle before the next decode takes its counters. The two copies
+       were made of the RTL before the engines registered their memory
+       ports.
