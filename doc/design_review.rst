@@ -3,18 +3,24 @@ Design review
 
 The architecture was reviewed before any RTL, with only the requirements and
 the architecture notes as input. Concrete cases were worked through it, and
-only faults that could be shown with a failing case were reported. A second
-reading of the architecture added DR10 to DR12. DR13 comes from the register
-that the engines put on their access strobes for timing, which was worked
-through the same job-edge cases before it was added. Each finding below
-changed the architecture.
+only faults that could be shown with a failing case were reported. The
+recomputation of the budgets stopped after its second finding, so the budgets
+beyond those two were not reviewed. A second reading of the architecture
+added DR10 to DR12. DR13 comes from the register that the engines put on
+their access strobes for timing, which was worked through the same job-edge
+cases before it was added. Each finding below changed the architecture.
 
 The column "test or run" names the test, assertion or run that covers the
-finding, and the last column gives the outcome of one run of each on the RTL
-of this revision. Top-level tests ran as
-``build/tb/obj/Vstn_tb_top +TEST=<name> +SEED=1`` with the job count of the
-regression list, and unit tests through their make targets. Assertions that
-are on in every test were checked by those same runs.
+finding, and the last column gives the outcome of one run of each. The
+top-level tests of the table ran on the RTL of this revision with the
+plusargs of ``dv/tb/run_list.sh``, seed 1 and the ``+JOBS`` value of the
+regression list (``acc_edges`` and ``acc_last_stage`` on seeds 1 and 2), and
+a count in parentheses gives the jobs that the run completed. ``make
+test-stop``, ``make test-qpp`` and ``make elab-prim`` ran on the same RTL. The
+other unit tests and the formal targets passed on it in the CI run given in
+the README, section "Running the checks". A row whose run was made on other
+RTL says so. Assertions that are on in every test were checked by those same
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -35,8 +41,8 @@ are on in every test were checked by those same runs.
        the output stage own their buffers until done, and a half-iteration
        with no free buffer waits.
      - ``crc_both_buffers`` (top level), ``test-stop`` ownership cases, the
-       owned-buffer write assertion in ``stn_stop``
-     - passed: ``crc_both_buffers`` (6 jobs), ``make test-stop`` (3 seeds, and
+       owned-buffer write assertion ``a_write_owner`` of ``stn_stop``
+     - passed: ``crc_both_buffers`` (12 jobs), ``make test-stop`` (3 seeds, and
        the write into an owned buffer tripped ``a_write_owner``)
    * - DR2
      - A job with early state decision from iteration 1 reads decided-state
@@ -52,7 +58,7 @@ are on in every test were checked by those same runs.
        ``retransmit``, ``esd_back_to_back`` and ``esd_after_reset`` (top
        level), ``test-esd`` jobs after reset, ``esd_first`` of
        ``test-model``
-     - passed: ``retransmit`` (8 jobs), ``esd_back_to_back``,
+     - passed: ``retransmit`` (24 jobs), ``esd_back_to_back``,
        ``esd_after_reset``, ``make test-siso``, ``make test-esd``,
        ``make test-model``
    * - DR3
@@ -63,7 +69,9 @@ are on in every test were checked by those same runs.
        candidate only if it is reachable from this pass's accepted decisions
        of k - 1 and k - 2.
      - ``esd_high_snr`` (top level), the reachability assertions of
-       ``stn_esd`` and of the bound property checker, on in every test,
+       ``stn_esd`` (``a_reachable_one``, ``a_reachable_two`` and
+       ``a_reachable_origin``) and of the checker bound into it
+       (``a_reach_back`` and ``a_reach_ahead``), on in every test,
        ``make formal-esd``
      - passed: ``esd_high_snr``, ``make test-esd``, ``make test-siso``, and
        ``make formal-esd`` (k-induction at W = 10 and 20, every task PASS)
@@ -82,7 +90,8 @@ are on in every test were checked by those same runs.
        early-state-decision note (section "Formal proof") and on ``esd_k40``
    * - DR5
      - Two jobs combine into one soft buffer. A write error in the first
-       leaves the buffer partly updated and the second combines with it.
+       leaves the buffer partly updated and the second combines with it. A
+       read error part-way through the walk does the same.
      - high
      - Separate soft-buffer input and output addresses. A failed job marks the
        soft buffer invalid and dispatch halts until the host resumes.
@@ -109,10 +118,11 @@ are on in every test were checked by those same runs.
      - high
      - The state-metric array is two-port. Decided-state words are written
        once, in a cycle with no read.
-     - The no-double-access assertion of every RAM wrapper, on in all tests,
-       ``test-prim`` negative cases, the single-access assertion of the
-       decided-state memory in ``stn_esd``, the macro counts of ``make
-       elab-prim``, and the macros of the netlist of ``make synth``
+     - The no-double-access assertion of every single-port RAM wrapper
+       (``a_single_access``), on in all tests, ``test-prim`` negative cases,
+       the single-access assertion of the decided-state memory in ``stn_esd``
+       (``a_ram_single``), the macro counts of ``make elab-prim``, and the
+       macros of the netlist of ``make synth``
      - passed: ``make test-prim`` with its seven negative runs, every run of
        this table with the assertions on, and ``make elab-prim``. ``make
        synth`` maps each state-metric array to three two-port
@@ -129,8 +139,10 @@ are on in every test were checked by those same runs.
      - passed: ``make test-llrmem``, and the counters of every job of the
        top-level runs of this table
    * - DR9
-     - With CRC stopping and at most three mean iterations, the thesis's
-       decision settings save nothing at the 1% frame-error-rate point.
+     - With CRC stopping and at most three mean iterations, the decision
+       settings of *Turbo Decoding with Early State Decisions* (Sections
+       5.1.3 and 5.1.4, decisions after three iterations at a threshold of
+       22 nat) save nothing at the 1% frame-error-rate point.
      - high
      - Decisions take effect in the pass that makes them. Start iteration and
        threshold are studied in the bit-exact model before the RTL. Three
@@ -144,7 +156,9 @@ are on in every test were checked by those same runs.
        T = 50, checked every job against the model and failed its own 15%
        check at T = 80 in each (0.08% with the CRC stop, with or without the
        sign count, 9.30% with the sign count alone, 3.83% without a stop), a
-       listed known issue (accuracy note, section "Energy run"). ``make
+       listed known issue (accuracy note, section "Energy run"). These
+       ``make energy`` runs were made on the RTL before the engines registered
+       their access strobes and memory ports and were not repeated. ``make
        esd-study`` ran every stop mode at the 1% point in the model (accuracy
        note, section "Saving under each stop rule")
    * - DR10
@@ -155,9 +169,9 @@ are on in every test were checked by those same runs.
      - Dispatch halts after any job with a soft-buffer output that fails
        before all its soft-buffer writes are acknowledged, including failures
        found at dispatch.
-     - ``axi_err_llr`` with the error on the first beat, ``param_errors``
-       with SB_WRITE, ``halt_several``
-     - passed: ``axi_err_llr``, ``param_errors``, ``halt_several``
+     - ``err_llr`` (an LLR read SLVERR on the first beat of a job with
+       SB_WRITE), ``param_errors`` with SB_WRITE, ``halt_several``
+     - passed: ``err_llr``, ``param_errors``, ``halt_several``
    * - DR11
      - A decided flag persists in the extrinsic word but the meaning of the
        word's value after the other decoder rewrites it is not defined.
@@ -177,7 +191,7 @@ are on in every test were checked by those same runs.
        12-bit extrinsic sums, and the systematic-plus-a-priori term is
        limited to 88 so every metric spread stays below 512.
      - ``test-siso`` saturated-input cases, ``strong_channel`` (top level)
-     - passed: ``make test-siso``, ``strong_channel`` (4 jobs)
+     - passed: ``make test-siso``, ``strong_channel`` (16 jobs)
    * - DR13
      - A registered access strobe reaches the counters a cycle after its
        access. If it also passed the counters' input register, the last
@@ -196,4 +210,6 @@ are on in every test were checked by those same runs.
        enable qualifier (a deliberate test bug) both tests stopped on
        ``a_take_quiet``. On a copy whose engine strobes also passed the input
        register both passed, because the end of a job leaves more than one
-       idle cycle before the next decode takes its counters.
+       idle cycle before the next decode takes its counters. The two copies
+       were made of the RTL before the engines registered their memory
+       ports.
