@@ -464,12 +464,13 @@ Memory formats
 
 * Channel LLRs: E signed bytes ``e_0`` to ``e_{E-1}`` in transmission order,
   little-endian in the 64-bit beats. A positive value favours bit 0. -128 is
-  read as -31, like every value beyond [-31, 31].
+  read as -31, like every value beyond [-31, 31]. Reads move whole beats, so
+  the bytes after ``e_{E-1}`` in its beat are read as well and ignored.
 * Soft buffer: Ncb signed bytes, byte ``q`` holding circular-buffer position
   ``q``, nulls stored as zero. A byte read from SB_IN is saturated to
   [-31, 31] like a channel LLR, and bytes at null positions are read but not
-  used. Bytes at SB_IN and SB_OUT from offset Ncb on are never read or
-  written.
+  used. Bytes at SB_IN and SB_OUT from offset Ncb on are never written. They
+  are read only in the beat that holds byte Ncb - 1, and ignored.
 * Decoded bits: ``ceil((K - F) / 8)`` bytes, bit ``n`` of the block after the
   filler in byte ``n / 8`` at bit ``n mod 8``, the last byte padded with
   zeros. Bytes after the last are not written.
