@@ -61,6 +61,33 @@ natural order from position F by ``stn_stop_reader`` and checked by
 aligned to its top bit, so lengths of 1 to 24 share one feedback tap. A head
 with CRC length 0 gets its verdict at once.
 
+The second entry is valid only when half-iteration h + 1 finishes before the
+verdict of h. Both buffers are then in state sweep, so nothing runs until
+that verdict either moves h + 1 to the head or stops the job and drops it.
+Behind ``stn_sched`` and the engines of ``stn_siso`` this does not happen.
+Half-iteration h + 1 is allocated no earlier than the end of h, and it spends
+W + min(W, 32) + 12 cycles in the engines alone (SISO note, section
+"Latency"), 32 at K = 40 and 1,580 at K = 6,144. The sweep of h never waits,
+and ``make test-stop`` measures its verdict at most 14 cycles (K = 40, F = 0,
+16-bit CRC) and 774 cycles (K = 6,144) after the end of h. The second entry
+is therefore reached by ``make test-stop``, whose driver is not bound by the
+engine latency, and by the cover task of ``make formal-own``, but not by the
+top-level tests. The cover statements at the end of ``stn_stop`` name the
+cases:
+
+======================== =====================================================
+cover                    case
+======================== =====================================================
+``c_queue_full``         both entries valid
+``c_queue_full_drop``    a stopping verdict drops the second entry
+``c_queue_full_shift``   a verdict that goes on moves the second entry to the
+                         head
+======================== =====================================================
+
+The top-level invariant checker counts the cycles with a second entry as the
+cover point ``stop_queue_full``. The test ``stop_queue_full`` requires it and
+fails for that reason alone, as a listed known issue.
+
 The verdict applies the CRC, sign and limit rules in that order. The
 stability counter advances at even half-iterations and is cleared at the
 first half-iteration of each job, whose changed flag is forced. A stopping

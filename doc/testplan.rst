@@ -228,6 +228,15 @@ test                         finding checks
                                      and on even half-iterations, K = 6,144
                                      followed by K = 40, with heavy write
                                      back-pressure on the decoded-bit output
+``stop_queue_full``          ---     K = 40 jobs back to back, one in four at
+                                     K = 6,144, with F = 0, a 24-bit CRC, CRC
+                                     stopping on, no sign rule, eight
+                                     iterations and Eb/N0 of 0 to 2 dB, under
+                                     write back-pressure. Precondition: a cycle
+                                     with both sweep-queue entries valid
+                                     (``stop_queue_full``, counted by the
+                                     invariant checker). It fails there, as
+                                     listed in the known issues
 ``reset_queue_full``         ---     reset during the decode of a K = 6,144 job
                                      with 16 jobs queued, a write and a read in
                                      the first cycle out of reset, every index,

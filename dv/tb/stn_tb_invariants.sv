@@ -253,6 +253,13 @@ module stn_tb_invariants
   a_queue_of_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_queue_valid != '0 |-> i_decode_sweeps);
 
+  // Cycles in which the rules above see a second sweep entry (c_queue_full of stn_stop)
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && i_queue_valid[1]) begin
+      stn_tb_pkg::stn_tb_cover::hit("stop_queue_full");
+    end
+  end
+
   // The read-out runs exactly while the output stage waits for it, from its own buffer
   a_readout_of_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -30,6 +30,10 @@ class stn_tb_tests;
       "ring_rules": ring_rules();
       "random": random_jobs();
       "latency": latency();
+      "stop_queue_full": begin
+        stn_tb_stop_tests stop = new(env, jobs);
+        stop.queue_full();
+      end
       default: stn_tb_report::fail(-1, "+TEST", "a known test", name);
     endcase
   endtask

@@ -634,6 +634,18 @@ module stn_stop
   a_sign_due_stops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(verdict && due_pending_r && head.h == due_h_r) || verdict_stop != STOP_NONE);
+
+  // SWEEP QUEUE COVER POINTS
+  c_queue_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid_r == 2'b11);
+
+  c_queue_full_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      verdict && verdict_stop != STOP_NONE && queue_valid_r[1]);
+
+  c_queue_full_shift :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      verdict && verdict_stop == STOP_NONE && queue_valid_r[1]);
 `endif
 
 endmodule
