@@ -300,6 +300,13 @@ What is not measured
   through the preloaded totals of ``make test-sched``.
 - The report hold of ``stn_sched`` behind a completion port that is not
   ready, because ``stn_sched`` is tested only inside ``stn_top``.
+- A full sweep queue of ``stn_stop`` inside ``stn_top``. The required point
+  ``stop_queue_full`` misses as a listed known issue, because the engines
+  never end a half-iteration before the sweep of the one before it gives its
+  verdict (stop note, section "Sweep and verdicts"). ``make test-stop``
+  reaches the full queue. Its cover statements (``c_queue_full`` and the two
+  beside it) are not counted by this target, which reads line and branch
+  points only.
 - The other arms excluded in ``dv/coverage/exclusions.txt``, each with its
   reason there. These are the default arms of state cases whose codes are all
   named or never loaded, the arms that an assertion or the block-size table
