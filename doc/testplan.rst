@@ -51,6 +51,9 @@ file                         contents
                              (``err_*``)
 ``stn_tb_perf_tests.svh``    cycle counts at the ports against the memory
                              latency (``perf_*``)
+``stn_tb_stop_tests.svh``    the full sweep queue of ``stn_stop``
+                             (``stop_queue_full``), a class of its own that
+                             ``stn_tb_tests`` starts
 ``stn_tb_report.svh``        cover-point counts, verdict and case lines
 ``stn_tb_pkg.sv``            package that includes the classes above
 ============================ ==================================================
