@@ -486,13 +486,13 @@ corner report on the current RTL.
      - 38%
      - fail, two capacitance violations, third run (see below)
    * - ``stn_ratedm``
-     -
-     -
-     -
-     -
-     -
-     -
-     - no figures on the current RTL, run unfinished (see below)
+     - 2.337, 5.034
+     - 0.455, 0.187
+     - 0, 0
+     - 0, 0
+     - 43,675, 0
+     - 30%
+     - pass, third run, resumed from its global route (see below)
    * - ``stn_sched``
      - 3.300, 5.077
      - 0.426, 0.183
@@ -819,19 +819,29 @@ buffer count reached), with 0.115 ns left on a register of the completion
 store. That setting was taken out of ``syn/orfs/config.mk`` again, so
 the unit kept the margin of 0.2 ns of the first attempt.
 
-``stn_ratedm`` has no figures on the current RTL. Its first run (``make pnr
-UNIT=stn_ratedm``, two threads, from its own synthesis) reached the detailed
-router in 57 min, and a second run of the same RTL reached it again in this
-round, both stopped there. 55 of the 299 pins on the east edge of the second
-run's placement sat in line with a VDD rail, 0.29 um from the end of the
-rail's via stack in the outer power ring, the pattern that held
-``stn_dma`` (below), so that run was started over with the wider core
-margin. The third run, with the margin, routed globally with no overflow,
-and its antenna repair inserted 139 jumpers and 1 diode (126 violations,
-then 1, 1 and none). It was stopped in the detailed router after two
-iterations (19,885 and 5,605 violations), because it could not finish
-before the end of the session. Its build folder keeps every stage up to
-the global route, so it can be resumed from there.
+``stn_ratedm`` passes, with no slew or capacitance violation left, in its
+third run on the current RTL, the first with the core margin of 25 um.
+``make pnr UNIT=stn_ratedm`` went from its own synthesis to the global route
+in 34 min with two threads. The hold repair after clock-tree synthesis
+inserted 1,126 delay cells for 1,006 endpoints, and the one after global
+routing 6 for 16. The global route had no overflow, and its antenna repair
+inserted 139 jumpers and 1 diode (126 violations, then 1, 1 and none). The
+detailed router of that run was stopped in its fourth iteration, after
+19,885, 5,605 and 4,552 violations, because it could not finish before the
+end of the session. The run was resumed from the global route with four
+threads, so the detailed router started over, and ended 1 h 22 min later.
+The detailed router repeated the same three iterations and reached zero
+violations in six (19,885, 5,605, 4,552, 269, 2, 0). Two rounds of antenna
+repair followed, with 36 diodes on 26 violations and 2 diodes on 2, and the
+router cleared the repaired routes each time (358, 56, 48, 0, then 20, 2,
+0). The final antenna check found no violation.
+
+The first run (two threads, from its own synthesis) reached the detailed
+router in 57 min, and a second run of the same RTL reached it again, both
+stopped there. 55 of the 299 pins on the east edge of the second run's
+placement sat in line with a VDD rail, 0.29 um from the end of the rail's
+via stack in the outer power ring, the pattern that held ``stn_dma``
+(below), so that run was started over with the wider core margin.
 
 ``stn_dma`` had not been laid out on the current RTL before this round. Its
 first run stopped in the detailed router with 50 violations left for
