@@ -238,7 +238,9 @@ settings that matter are:
   violation in ``stn_llrmem`` (0.07 pF on ``A_DOUT[6]`` of an extrinsic
   macro, against 0.064 pF), and the second layout of ``stn_siso`` the same
   on ``A_DOUT[7]`` of its decided-state macro, so both units aim 40% under
-  the capacitance limit.
+  the capacitance limit. ``stn_csr`` takes the same capacitance margin,
+  without the slew margin, because its third layout had 0.08 pF on two
+  read-data outputs of its ring macro.
 
 Without padding, the detailed router started with thousands of Metal2 shorts
 and spacing faults at the pins of abutting cells (about one a net in
@@ -478,13 +480,13 @@ corner report on the current RTL.
      - 29%
      - pass (see below)
    * - ``stn_csr``
-     - 4.393, 5.499
-     - 0.380, 0.182
+     - 4.367, 5.490
+     - 0.457, 0.195
      - 0, 0
-     - 0, 2
-     - 34,570, 1
+     - 0, 0
+     - 34,663, 1
      - 38%
-     - fail, two capacitance violations, third run (see below)
+     - pass, fourth run (see below)
    * - ``stn_ratedm``
      - 2.337, 5.034
      - 0.455, 0.187
@@ -764,27 +766,53 @@ the first. One round of antenna repair then put 19 diodes on 14 violations,
 the router cleared the repaired routes in four iterations (361, 56, 28, 0),
 and the final antenna check found no violation.
 
-``stn_csr`` meets setup and hold at both corners in its third layout and
-routes clean, but fails on two capacitance violations at read-data outputs
-of the ring macro, ``A_DOUT[16]`` (0.08 pF) and ``A_DOUT[15]`` (0.07 pF),
-against the 0.064 pF limit of a macro output. This unit has no capacitance
-margin, unlike ``stn_llrmem`` and ``stn_siso``, whose macro outputs failed
-the same way before. The run took 1 h 44 min with three threads, on a
-netlist in which ``VERSION`` reads 0x00010000 instead of the 0x00000009 of
-this revision, the only difference in its RTL. The hold repair after
+``stn_csr`` passes, with no slew or capacitance violation left, in its
+fourth run, the first with the capacitance margin of 40%. The run took 1 h
+26 min with four threads from its own synthesis, on a netlist in which
+``VERSION`` reads 0x00010000 instead of the 0x00000009 of this revision, the
+only difference in its RTL, as in the third run. The hold repair after
 clock-tree synthesis, with the hold uncertainty of 0.4 ns at the macro clock
-pins, inserted 742 delay cells for 6,009 endpoints (678 in the first
-layout), and the one after global routing 22. The worst macro input had
-0.86 ns of hold slack at the slow corner and 0.60 ns at the fast one after
-clock-tree synthesis (placement parasitics, without the uncertainty), and
-0.38 and 0.18 ns after routing, so routing took about 0.45 ns from these
-paths, as in ``stn_siso``. The detailed router reached zero violations in
-23 iterations (13,564, 2,829, 2,043, 63, then 12 for sixteen iterations, 1,
-1, 1, 0). The 12 were the Metal3 spacing faults between east-edge pins and
-the VDD ring that held ``stn_dma`` (below), here at 0.415 um from the ring's
-via stacks, and the router cleared them only in its last iterations. Four rounds of antenna repair followed, with 357 diodes on 286
-violations, 11 on 11, 2 on 2 and 1 on 1, and the router cleared the
-repaired routes each time.
+pins, inserted 733 delay cells for 5,979 endpoints, and the one after global
+routing 29 for 52. The global route had no overflow, and by the unit's
+setting no antenna repair ran on it.
+
+* Every read-data output of the ring macro drives one or two buffers that
+  the repair after placement inserted. The routed ``A_DOUT`` nets carry
+  0.007 to 0.038 pF (worst ``A_DOUT[3]``), and ``A_DOUT[16]`` and
+  ``A_DOUT[15]``, the two violations of the third run, 0.016 and 0.024 pF,
+  against the 0.064 pF limit of a macro output.
+* The report of ``syn/orfs/macro_hold.tcl`` on the routed design, without
+  the uncertainty, gives the write-data inputs (``A_DIN``) at least 0.49 ns
+  of hold slack at the slow corner and 0.27 ns at the fast one. The worst
+  macro input is ``A_ADDR[6]``, with 0.46 and 0.21 ns.
+
+The detailed router reached zero violations in 26 iterations (13,993, 2,811,
+2,351, 69, 13, 13, then 12 for sixteen iterations, 1, 1, 1, 0). Two rounds of
+antenna repair followed, with 337 diodes on 269 violations and 14 diodes on 8
+nets, and the router cleared the repaired routes each time (1,912, 223, 158,
+then 7 for seven iterations and 8 for nine, 1, 1, 1, 0, then 75, 8, 3, 0).
+The 7 and 8 were Metal3 shorts and spacing faults between east-edge pins
+(``i_cmpl``) and the VDD ring, the pattern that held ``stn_dma`` (below).
+The final antenna check found no violation.
+
+The third run routed clean and met setup and hold at both corners (4.393
+and 5.499 ns of setup slack, 0.380 and 0.182 ns of hold slack, 34,570 cells,
+38% utilization), but failed on two capacitance violations at read-data
+outputs of the ring macro, ``A_DOUT[16]`` (0.08 pF) and ``A_DOUT[15]`` (0.07
+pF), each with one load about 340 um away. It had no capacitance margin. The
+run took 1 h 44 min with three threads, on the same RTL as the fourth. The
+hold repair after clock-tree synthesis inserted 742 delay cells for 6,009
+endpoints (678 in the first layout), and the one after global routing 22.
+The worst macro input had 0.86 ns of hold slack at the slow corner and 0.60
+ns at the fast one after clock-tree synthesis (placement parasitics, without
+the uncertainty), and 0.38 and 0.18 ns after routing, so routing took about
+0.45 ns from these paths, as in ``stn_siso``. The detailed router reached
+zero violations in 24 iterations (13,564, 2,829, 2,043, 63, then 12 for
+sixteen iterations, 1, 1, 1, 0). The 12 were the Metal3 spacing faults
+between east-edge pins and the VDD ring, here at 0.415 um from the ring's via
+stacks. Four rounds of antenna repair followed, with 357 diodes on 286
+violations, 11 on 11, 2 on 2 and 1 on 1, and the router cleared the repaired
+routes each time.
 
 The first layout routes clean with no slew or capacitance violation but fails on
 hold at the slow corner. It took 2 h 35 min with two
