@@ -427,13 +427,13 @@ with an ideal clock. Every unit was checked before its layout started.
      - 5.361
      - 0
 
-Each row below with figures is the output of ``syn/pnr_report.py`` at the end
-of ``make pnr UNIT=<unit>``, on the current RTL. Slack is in ns, at 15.625 ns
-with the port delays of the constraint file, after routing with the
-extracted parasitics. Setup is the worst setup slack and hold the worst hold
-slack at each corner. The slew and capacitance columns count the pins over
-the library limits after routing. A unit without figures has not reached the
-corner report on the current RTL.
+Each row below is the output of ``syn/pnr_report.py`` at the end of ``make
+pnr UNIT=<unit>``, on the current RTL (``stn_csr`` with the one difference
+given in its paragraph). Slack is in ns, at 15.625 ns with the port delays
+of the constraint file, after routing with the extracted parasitics. Setup
+is the worst setup slack and hold the worst hold slack at each corner. The
+slew and capacitance columns count the pins over the library limits after
+routing.
 
 .. list-table::
    :header-rows: 1
