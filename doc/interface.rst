@@ -132,7 +132,7 @@ and a ``PERM`` write in the cycle that busy ends is refused.
 offset      name             access contents
 =========== ================ ====== ==========================================
 0x000       ``ID``           RO     0x53544E44
-0x004       ``VERSION``      RO     0x00000009
+0x004       ``VERSION``      RO     0x00010000
 0x008       ``STATUS``       RO     bit 0 busy (a submitted job is not yet
                                     posted), bit 1 halted
 0x00C       ``IRQ_ENABLE``   RW     bit 0 enables the interrupt
@@ -153,7 +153,7 @@ offset      name             access contents
 =========== ================ ====== ==========================================
 
 ``VERSION`` holds the major release in bits 31:16 and the minor release in
-bits 15:0, so 0x00000009 reads 0.9.
+bits 15:0, so 0x00010000 reads 1.0.
 
 Ring indices
 ~~~~~~~~~~~~

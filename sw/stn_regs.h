@@ -3,7 +3,7 @@
 
 /* Block identity */
 #define STN_ID_VALUE      0x53544E44u
-#define STN_VERSION_VALUE 0x00000009u
+#define STN_VERSION_VALUE 0x00010000u
 
 /* Register offsets from the block base */
 #define STN_REG_ID           0x000u

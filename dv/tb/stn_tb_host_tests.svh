@@ -16,7 +16,7 @@ class stn_tb_host_tests extends stn_tb_reset_tests;
   localparam bit [11:0] MAP_DESC = 12'h400;
   localparam bit [11:0] MAP_CMPL = 12'h800;
   localparam bit [31:0] ID_VALUE = 32'h5354_4E44;
-  localparam bit [31:0] VERSION_VALUE = 32'h0000_0009;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // Spare bits of descriptor words 0 to 6
   localparam bit [31:0] DESC_SPARE[7] = '{32'h20E0_0080, 32'hE000_E000, 32'hFC00_FC00,
@@ -441,7 +441,7 @@ class stn_tb_host_tests extends stn_tb_reset_tests;
 
     // every word out of reset
     read_map(reset_image, "out of reset", 1'b1);
-    env.host.read_expect(MAP_VERSION, VERSION_VALUE, '1, "VERSION reads 0.9");
+    env.host.read_expect(MAP_VERSION, VERSION_VALUE, '1, "VERSION reads 1.0");
     stn_tb_cover::hit("host_map_swept");
 
     // descriptor words and strobes

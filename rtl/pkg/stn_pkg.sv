@@ -54,7 +54,7 @@ package stn_pkg;
   localparam int unsigned AXIL_ADDR_W = 12;
   localparam int unsigned AXIL_DATA_W = 32;
   localparam logic [31:0] BLOCK_ID = 32'h5354_4E44;  // "STND"
-  localparam logic [31:0] BLOCK_VERSION = 32'h0000_0009;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
 
   // AXI4 MANAGER
   localparam int unsigned AXI_ADDR_W = 32;

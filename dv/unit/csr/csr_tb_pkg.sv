@@ -19,7 +19,7 @@ package csr_tb_pkg;
   localparam logic [11:0] A_CMPL = 12'h800;
 
   localparam logic [31:0] ID_VALUE = 32'h5354_4E44;
-  localparam logic [31:0] VERSION_VALUE = 32'h0000_0009;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam int SLOTS = 16;
