@@ -24,16 +24,17 @@ manager. Encode jobs share the ring and run beside the decoder.
 
 ## Release
 
-This is release 0.9, and the `VERSION` register reads 0x00000009. Release 1.0
-waits for the unit layouts. Of the nine layout units (`stn_esd` is laid out
-inside `stn_siso`), `stn_enc`, `stn_sched`, `stn_llrmem`, `stn_qpp`,
-`stn_stop`, `stn_siso` and `stn_dma` have passed `make pnr` on the final
-RTL. `stn_csr` fails its third layout on two capacitance violations at the
-outputs of its ring macro, and `stn_ratedm` has no finished layout yet (see
-the known issues). The `stn_sched`, `stn_csr` and `stn_stop` sources changed
-after their layout runs started only in assertions inside `ifndef
-SYNTHESIS`, so their netlists are the ones laid out. Every feature is built,
-and no data corruption or hang is known.
+This is release 1.0, and the `VERSION` register reads 0x00010000. Every
+feature is built, and no data corruption or hang is known. All nine layout
+units (`stn_esd` is laid out inside `stn_siso`) pass `make pnr UNIT=<unit>`
+on the release RTL, with every net routed, no router violation, no negative
+setup or hold slack at the slow and fast corners, and no slew or capacitance
+violation (implementation note, section "Layout results"). `VERSION` is read
+only by `stn_csr`, whose layout ran with the release value. The `stn_sched`,
+`stn_csr` and `stn_stop` sources changed after their layout runs started only
+in assertions and cover statements inside `ifndef SYNTHESIS`, so their
+netlists are the ones laid out. The release misses the two energy targets and
+the iteration target, and the other open points are in the known issues.
 
 ## Features
 
@@ -159,14 +160,15 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
 | forward and backward ACS loop slack at the slow corner, before layout | 8.96 and 8.29 ns | at least 0 | `make timing` |
 | worst setup slack of the block at the slow corner, before layout | 4.24 ns | at least 0 | `make timing` |
-| synthesized block: cells, flip-flops, SRAM macros, area | 372,418, 71,290, 96, 10.6 mm² | | `make synth` |
+| synthesized block: cells, flip-flops, SRAM macros, area | 372,474, 71,292, 96, 10.6 mm² | | `make synth` |
 | `stn_enc` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 3.056 and 5.275 ns, 0.109 and 0.046 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_enc` |
 | `stn_sched` layout on the final RTL, the same figures | 3.300 and 5.077 ns, 0.426 and 0.183 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_sched` |
 | `stn_llrmem` layout on the final RTL, the same figures | 1.300 and 4.197 ns, 0.275 and 0.133 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_llrmem` |
 | `stn_stop` layout on the final RTL, the same figures | 1.967 and 4.518 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_stop` |
 | `stn_qpp` layout on the final RTL, the same figures | 2.533 and 7.729 ns, 0.423 and 0.164 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_qpp` |
 | `stn_dma` layout on the final RTL, the same figures | 1.388 and 4.268 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_dma` |
-| `stn_csr` layout on the final RTL with `VERSION` at 0x00010000, the same figures | 4.393 and 5.499 ns, 0.380 and 0.182 ns, 0, 0, 0 and 2 (fails) | slack at least 0, none | `make pnr UNIT=stn_csr` |
+| `stn_ratedm` layout on the final RTL, the same figures | 2.337 and 5.034 ns, 0.455 and 0.187 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_ratedm` |
+| `stn_csr` layout on the release RTL, the same figures | 4.367 and 5.490 ns, 0.457 and 0.195 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_csr` |
 | `stn_siso` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 4.412 and 8.552 ns, 0.312 and 0.145 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_siso` |
 | `stn_siso` add-compare-select loops after routing, forward and backward | 6.924 and 6.089 ns | at least 0 | `make pnr UNIT=stn_siso` |
 | port paths of every unit after the flow's synthesis, worst slack of any path between a port and a register | 5.42 ns (`stn_qpp`, input to register) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
@@ -271,44 +273,33 @@ the accuracy note, and the mutant table in the mutant note.
   a decode job starts only when that job's load has ended. The six other
   rounds of each test keep that company. `err_encwr` never makes the exact
   CYCLES check, only the bound against the completion read.
-- The second entry of the CRC sweep queue of `stn_stop` was never valid in
-  the regression runs sampled for it (`err_llr`, `err_decwr`, `random`,
-  `k40` and `crc_both_buffers`, seed 1), so the rules of the invariant
-  checker on that entry checked nothing there. The ownership proof's cover
-  task reaches a full queue, and no simulation cover point names it.
+- The second entry of the CRC sweep queue of `stn_stop` is never valid
+  inside `stn_top`. A half-iteration starts no earlier than the end of the
+  one before it and spends W + min(W, 32) + 12 cycles in the engines, while
+  the sweep of the one before gives its verdict within 14 cycles at K = 40
+  and 774 at K = 6,144 (`make test-stop`), and the next job enters the
+  decode stage only after the last verdict of the job ahead. The rules of
+  the invariant checker on that entry therefore check nothing at the top
+  level. `stop_queue_full` (seeds 1 and 2) requires the cover point
+  `stop_queue_full` and fails only on that precondition, with every job
+  passing. The full queue, its drop and its shift are reached by `make
+  test-stop` (cover statements `c_queue_full`, `c_queue_full_drop` and
+  `c_queue_full_shift`, which `make coverage` does not count) and by the
+  cover task of `make formal-own`.
 - The saturation of the SRAM access counters is tested only with job totals
   preloaded by `make test-sched`, because no job makes 2^32 accesses of one
   class.
 - No test exercises the run-time bank-collision and hold-overflow ending of a
   decode job. Coverage excludes that arm because assertions rule it out.
-- `stn_csr` and `stn_ratedm` have not passed `make pnr UNIT=<unit>` on the
-  final RTL (implementation note, section "Layout results"). The first
-  routed run of `stn_dma` was stopped in detailed routing with 50 Metal3
-  spacing faults between pins and the power ring that no router iteration
-  cleared, so `stn_dma` and `stn_ratedm` now leave 25 um around the core.
-  With that margin `stn_dma` passes, and the run of `stn_ratedm` ended after
-  its global route, unfinished. Every unit passed the port-path check (`make
-  pnr-ports`) on the final RTL.
-- `stn_csr` fails `make pnr UNIT=stn_csr` in three attempts. The third
-  (1 h 44 min with three threads) routes clean and meets setup and hold at
-  both corners (0.380 ns of hold slack at the slow corner, with the hold
-  uncertainty at the macro clock pins of `syn/orfs/constraint.sdc`), but
-  fails on two maximum-capacitance violations at read-data outputs of the
-  ring macro, 0.08 and 0.07 pF against 0.064 pF. It ran on a netlist whose
-  `VERSION` reads 0x00010000, the only RTL difference from this revision.
-  The first attempt had no capacitance violation but failed on -0.061 ns of
-  hold at the ring macro's write-data pins, and the second, with a hold
-  margin of 0.4 ns on the whole unit, stopped in clock-tree synthesis after
-  6,726 delay cells (implementation note, section "Layout results").
 - `stn_csr` stopped once in the antenna repair after global routing on the
   same GRT-0183 fault, so it repairs antennas after detailed routing only
-  (two rounds, 355 diodes, in its first layout).
+  (two rounds, 351 diodes, in its passing layout).
 - Before layout, 288 pins violate the maximum slew (`make timing`), all of
   them bit masks of the word-1 macros of `stn_llrmem`, each mask net driven
-  by one small cell for its bank. `stn_llrmem`, `stn_enc` and `stn_sched`
-  have none after routing, and neither has `stn_siso`, which had 32 and 2 in
-  its first two layouts of the final RTL. `stn_llrmem` and `stn_siso` repair
-  with a margin of 30% on slew and 40% on capacitance, and `pnr_report.py`
+  by one small cell for its bank. No unit has any after routing, and
+  `stn_siso` had 32 and 2 in its first two layouts of the final RTL.
+  `stn_llrmem` and `stn_siso` repair with a margin of 30% on slew and 40% on
+  capacitance, `stn_csr` with 40% on capacitance, and `pnr_report.py`
   fails a unit with any violation left.
 - The netlist test runs early state decision at T = 60 from the first
   iteration, not at the firmware setting T = 80, S = 4, which decided no
