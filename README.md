@@ -338,3 +338,23 @@ the accuracy note, and the mutant table in the mutant note.
   memory with a read and write latency of 8 cycles (`perf_latency`).
 - The DROPPED access counter depends on when the CRC verdict arrives, so the
   scoreboard checks it against a bound only.
+- Each DMA stream takes its next command only after the last beat or write
+  response of the one before, and a walk's soft-buffer read and write are
+  split at the wrap into two commands, so every HARQ walk waits for one read
+  latency and one write-response latency that nothing hides. The LLR stream
+  buffers 64 beats, so it has at most four 16-beat bursts open and a first
+  transmission never uses the eight outstanding reads. These set the loads at
+  the ports above their budgets at a latency of 64 cycles and the
+  `perf_latency_edge` miss.
+- A few registers that steer a job are loaded when the job or its word is
+  taken and have no reset: the result status and buffer flag of the decode
+  stage, the gained flag and capture flag of the decided-state words in
+  `stn_esd`, the reader position of `stn_stop_reader`, the implied-vector and
+  bit-valid shifts and the start select of `stn_siso`, and the read-response
+  source and error flag of `stn_csr`. Each is written before it is used, and
+  the netlist check from X (`make gls`) finds every control output known
+  after reset, but the house rule asks for a reset on control state.
+- The earliest-halt comparison of `stn_csr` is never reached inside the
+  block, because `stn_sched` holds dispatch while a job that could halt is
+  in flight, so at most one job halts before `RESUME`. The interface note
+  still states the rule for several.
