@@ -342,10 +342,10 @@ the accuracy note, and the mutant table in the mutant note.
   response of the one before, and a walk's soft-buffer read and write are
   split at the wrap into two commands, so every HARQ walk waits for one read
   latency and one write-response latency that nothing hides. The LLR stream
-  buffers 64 beats, so it has at most four 16-beat bursts open and a first
-  transmission never uses the eight outstanding reads. These set the loads at
-  the ports above their budgets at a latency of 64 cycles and the
-  `perf_latency_edge` miss.
+  issues a burst only into free room of its 64-beat buffer, so a first
+  transmission never has the eight reads outstanding. Both add to the loads
+  at the ports, which exceed their budgets at a latency of 64 cycles, and to
+  the `perf_latency_edge` miss.
 - A few registers that steer a job are loaded when the job or its word is
   taken and have no reset: the result status and buffer flag of the decode
   stage, the gained flag and capture flag of the decided-state words in
