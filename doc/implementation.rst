@@ -140,7 +140,7 @@ the cells.
 Layout
 ------
 
-The block has 372,418 cells, far past the 40,000 cells above which the block
+The block has 372,474 cells, far past the 40,000 cells above which the block
 may be laid out unit by unit, so ``make pnr`` lays out one unit at a time.
 ``UNIT`` names the unit and ``NUM_CORES`` the threads of the flow.
 
@@ -293,10 +293,10 @@ Results
 -------
 
 The synthesis and timing rows come from one ``make synth`` and one ``make
-timing`` run on the final RTL, with the registered access strobes and
-memory ports of the engines, the reset job counters of ``stn_stop``, ``stn_enc`` and
-``stn_sched`` and the reset job fields of ``stn_enc``. Synthesis ran with
-``SYN_JOBS=2`` on an 8-core machine that other jobs and layouts kept loaded.
+timing`` run on the release RTL, whose only difference from the RTL of the
+earlier runs is the ``VERSION`` value read by ``stn_csr``. Synthesis ran with
+every unit at once (``SYN_JOBS`` unset) on an 8-core machine that two
+layouts and other builds kept loaded.
 
 .. list-table::
    :header-rows: 1
@@ -306,10 +306,10 @@ memory ports of the engines, the reset job counters of ``stn_stop``, ``stn_enc``
      - Value
      - Measured by
    * - ``stn_top`` standard cells
-     - 372,418
+     - 372,474
      - ``make synth``
    * - ``stn_top`` flip-flops
-     - 71,290
+     - 71,292
      - ``make synth``
    * - ``stn_top`` SRAM macros
      - 96
@@ -317,11 +317,11 @@ memory ports of the engines, the reset job counters of ``stn_stop``, ``stn_enc``
    * - ``stn_top`` area, cells and macros
      - 6.47 and 4.14 mm\ :sup:`2`
      - ``make synth``
-   * - ``make synth`` wall time, ``SYN_JOBS=2``
-     - 12.7 min
+   * - ``make synth`` wall time, every unit at once
+     - 7.5 min
      - ``make synth``
    * - ``stn_top`` worst setup slack at the slow corner, before layout
-     - 4.236 ns, no failing endpoint
+     - 4.240 ns, no failing endpoint
      - ``make timing``
    * - ``stn_top`` forward and backward ACS loops
      - 8.959 and 8.288 ns
@@ -1104,24 +1104,18 @@ machine, so the model's values are carried to Icarus through files.
        windows, none wrong, PASS
      - ``make gls-test``
    * - Icarus build and run of the reset test
-     - 0.9 min (4.0 GB) and 1.2 min (1.5 GB)
+     - 1.0 min (4.0 GB) and 0.9 min (1.5 GB)
      - ``make gls-reset``
    * - Icarus build and run of the netlist test
-     - 1.2 min (4.0 GB) and 31.6 min (1.5 GB)
+     - 1.0 min (4.0 GB) and 67.5 min (1.5 GB)
      - ``make gls-test``
-   * - ``make gls``, both Icarus builds, both tests and the RTL run of test
-       ``gls``
-     - 35.4 min
-     - ``make gls``
 
-The times were taken with ``make gls`` at ``nice -n 15`` on a machine that
-layouts and other builds kept at a load of 17 to 20 on its 8 cores. The replay
-ran at about 9.5 cycles a second. ``make gls`` starts from the netlist of
-``make synth`` and the built top-level testbench, and rebuilds them first when
-they are out of date. Both were built just before the run above, so it rebuilt
-neither. ``make synth`` took 7.7 min with every unit at once (``SYN_JOBS``
-unset), and the testbench build took 3.3 to 7.2 min with two jobs, partly from
-the compiler cache.
+These rows come from one ``make gls`` on the netlist of the release RTL,
+run with two jobs at ``nice -n 10`` right after ``make synth`` and ``make
+timing``, beside two layouts and six other builds that kept the 8 cores at a
+load of 12 to 19. The replay ran at about 4.4 cycles a second. ``make gls``
+starts from the netlist of ``make synth`` and the built top-level testbench,
+and rebuilds them first when they are out of date.
 
 The blocks of the replay are at most K = 512. A job at K = 6,144 with one
 iteration takes about 6,700 cycles (a load of 3,146, two half-iterations of
@@ -1147,8 +1141,8 @@ macro areas are those of the Liberty files.
      - Cell area (mm\ :sup:`2`)
      - Macro area (mm\ :sup:`2`)
    * - ``stn_csr``
-     - 35,962
-     - 8,076
+     - 36,018
+     - 8,078
      - 1
      - 0.661
      - 0.049
@@ -1219,8 +1213,8 @@ macro areas are those of the Liberty files.
      - 0.001
      - 0.000
    * - Total
-     - 372,418
-     - 71,290
+     - 372,474
+     - 71,292
      - 96
      - 6.471
      - 4.137

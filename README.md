@@ -125,7 +125,7 @@ Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 `make fer-model`, `make formal-dma-streams`, `make synth`, `make timing`,
 `make timing-siso`, `make pnr-ports UNIT=<unit>`, `make pnr UNIT=<unit>` (one
 unit a run, implementation note, section "Layout") and
-`make gls` (the netlist tests, about 35 minutes after `make synth`, which
+`make gls` (the netlist tests, 35 to 70 minutes after `make synth`, which
 takes 7 to 15 minutes, depending on the load of the machine).
 
 ## Measured results
@@ -172,7 +172,7 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | `stn_siso` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 4.412 and 8.552 ns, 0.312 and 0.145 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_siso` |
 | `stn_siso` add-compare-select loops after routing, forward and backward | 6.924 and 6.089 ns | at least 0 | `make pnr UNIT=stn_siso` |
 | port paths of every unit after the flow's synthesis, worst slack of any path between a port and a register | 5.42 ns (`stn_qpp`, input to register) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
-| netlist from X through reset, every control output known | pass | pass | `make gls` |
+| netlist of the release RTL from X through reset, every control output known | pass | pass | `make gls` |
 | netlist replay of test `gls` from X (K = 40, a HARQ pair at K = 512, an encode job, a K = 512 job with the CRC stop and early state decision, a SLVERR in a soft-buffer write-back and a DECERR part-way through a soft-buffer read, each with the dependent job held until RESUME, a reset in a decode with the ring full and one with eight read bursts outstanding and a write burst open, each followed by an access in the first cycle and one more job, the last with three circular-buffer walks) against the model | pass, 17,960 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
 
 The savings count forward-metric and boundary-metric accesses together
