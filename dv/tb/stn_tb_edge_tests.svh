@@ -237,14 +237,31 @@ class stn_tb_edge_tests extends stn_tb_gls_tests;
   // or decided earlier, so the job ends with the decided-state write of its last word or
   // with its last metric accesses skipped. The job runs to its limit, so no half-iteration
   // is dropped after it.
+
+  // The record's flags are held against the decided states the trace ends with, so a flag
+  // set on a stage that was never decided fails instead of passing the draw. With S equal to
+  // the limit, the last decoder decides nothing before the last half-iteration, so every
+  // stage it ends with was accepted in it.
   function bit ends_decided(stn_tb_job j, bit accepted);
     stn_half_record last;
+    int             w = int'(j.d.k) / 4;
+    bit             found = 1'b0;
     if (j.exp.status != STATUS_OK || j.trace == null || j.exp.half_iters == 0) return 1'b0;
     last = j.trace.half[j.exp.half_iters-1];
+    if (j.trace.decided[last.dec].size() != int'(j.d.k)) return 1'b0;
     for (int t = 0; t < LANES; t++) begin
-      if (last.last_decided[t] && last.last_accepted[t] == accepted) return 1'b1;
+      bit decided = j.trace.decided[last.dec][t*w+w-1] >= 0;
+      bit only_last = j.d.esd_start == j.d.iter_limit;
+      if (last.last_decided[t] != decided || (last.last_accepted[t] && !decided)
+          || (only_last && decided && !last.last_accepted[t])) begin
+        stn_tb_report::fail(j.num, $sformatf("model last-stage flags of engine %0d", t),
+                            $sformatf("decided %0d", decided), $sformatf("decided %0d accepted %0d",
+                            last.last_decided[t], last.last_accepted[t]));
+        return 1'b0;
+      end
+      if (decided && last.last_accepted[t] == accepted) found = 1'b1;
     end
-    return 1'b0;
+    return found;
   endfunction
 
   function stn_tb_job ending_job(int k, bit accepted);
