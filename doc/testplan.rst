@@ -829,6 +829,103 @@ test                  fault planted in the model copy               run time
 ``lim_corners``       T = 255 taken as T = 0                        38 s
 ===================== ============================================= ========
 
+.. rubric:: Planted faults in the decode, HARQ, encode and queue tests
+
+The other decode, HARQ, encode, K = 40, CRC, counter and queue tests were
+checked the same way. Each row is a deliberate test bug, planted in a scratch
+copy of the model, the scoreboard or the test and never in the project, and
+each test ran once on seed 1 with it (``random`` on all five seeds of its
+list). A fault that leaves its test passing marks a check that cannot fail.
+The run times are the simulator's CPU seconds with the plusargs of
+``dv/tb/run_list.sh``, two runs at a time on a machine running layout jobs.
+
+==================== ============================================== ======= ========
+test                 fault planted in the copy                      verdict run time
+==================== ============================================== ======= ========
+``harq_saturate``    a combining job keeps the byte it takes in     pass    8 s
+                     place of its sum with the old soft buffer
+``harq_saturate``    the sums saturate once at the end of the job,  pass    7 s
+                     not walk by walk
+``harq_saturate``    sums taken after the walk wrapped past         fail    7 s
+                     Ncb - 1 saturate at 30
+``harq_repeat``      the sums saturate once at the end of the job   fail    5 s
+``random_harq``      a combining job keeps the byte in place of     fail    6 s
+                     the sum
+``harq_err_sbwr``    the job queued behind expected on the failed   fail    5 s
+                     job's whole output, not on what memory holds
+``harq_err_sbrd``    the same                                       fail    5 s
+``harq_reset``       no wait for the soft-buffer reads, so the      pass    3 s
+                     reset falls before the combining load
+``harq_reset``       the reset 300,000 cycles after the fourth      pass    24 s
+                     soft-buffer read, when the load is over
+``enc_reset``        the reset 300,000 cycles after the encode      pass    17 s
+                     job's first read, when the job is over
+``enc_reset``        no wait for the encode job's first read. On    pass    2 s
+                     seed 1 the job still ran at the reset, so
+                     this fault left the case in place
+``enc_random``       the last tail bit of encoder 2 inverted in     fail    2 s
+                     the model's encoder
+``enc_k40``          filler bits encoded as ones                    fail    1 s
+``enc_err``          only old bytes allowed after an encoder        fail    3 s
+                     output write error
+``enc_loop``         one bit of the transmitted block inverted in   fail    1 s
+                     the check against it
+``strong_channel``   the same                                       fail    16 s
+``strong_channel``   the model without the limit of 88 on the sum   pass    22 s
+                     of systematic and a-priori values
+``k40``              a uniform vector in place of the boundary      fail    1 s
+                     vector between segments at K = 40
+``k40``              the extrinsic scale taken as 16 at K = 40      fail    1 s
+``k40``              the iteration limit one higher                 fail    1 s
+``retransmit``       the same                                       fail    11 s
+``queue_full``       the same                                       fail    3 s
+``retransmit``       the model starts a job on the extrinsics the   fail    14 s
+                     last job of its K left
+``acc_edges``        a uniform boundary vector at K = 40            fail    3 s
+``crc_both_buffers`` the decoded bits of a CRC stop on an even      fail    3 s
+                     half-iteration taken from the half-iteration
+                     before
+``random``           every job expected on the standard column      pass    5 to 12 s
+                     table, seeds 1 to 4
+``random``           the same, seed 5                               fail    12 s
+``acc_last_stage``   the model's last-stage flags set on every      pass    5 s
+                     engine of a half-iteration with decisions
+==================== ============================================== ======= ========
+
+These checks could not fail:
+
+* ``harq_saturate`` sends every transmission of a chain noiseless, so each
+  byte already sits at 31 or -31 with the sign of the value it meets. Keeping
+  the byte, summing and saturating at the end all give what walk-by-walk
+  saturation gives (decoder note, section "Rate recovery"). ``random_harq``
+  fails on the first fault and ``harq_repeat`` on the second, but the case
+  of the requirements is not checked by the test written for it.
+* ``harq_reset`` and ``enc_reset`` wait for the job to start and then reset
+  after a random delay, but do not check that the job is still in its
+  combining load, or still running, when the reset comes.
+* ``random`` changes PERM with a chance of 5% per job, and only seed 5 of
+  its list changes it with jobs behind, so seeds 1 to 4 never use a custom
+  table.
+* ``strong_channel`` decodes the transmitted bits with or without the limit
+  of 88 (DR12), so on seed 1 its jobs never reach the metric spread that the
+  limit guards against. The check of that limit is the saturated-input cases
+  of ``make test-siso``, which were not run here.
+* ``acc_last_stage`` drew its jobs on the model's last-stage flags alone.
+  This version holds the flags against the decided states the trace ends
+  with, and the same fault then fails the test (4 s). Seeds 1 and 2 pass
+  unplanted.
+
+A change to ``harq_saturate`` was run on a scratch copy: the last transmission
+of each chain carries sign errors on 12% of its bytes, and a precondition
+requires bytes of the other sign to meet values at 31 or -31 in its walk.
+With it both surviving faults fail (7 and 8 s), and seeds 1 and 2 pass. A
+check before each reset of ``harq_reset`` (soft-buffer reads of the combining
+job begun and fewer than its buffer needs) and of ``enc_reset`` (input read
+and fewer output bursts than its bytes need) made both late resets and the
+early reset of ``harq_reset`` fail (3 to 24 s), and both tests pass on seeds 1
+and 2. These three changes are not in this version, so the weaknesses above
+stand until they are.
+
 The ``err_*`` tests take the error rules of the interface note (sections
 "Completion", "Interrupt and halt", "Encode jobs" and "Where requests meet")
 stream by stream. A round of
