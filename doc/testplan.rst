@@ -923,8 +923,10 @@ check before each reset of ``harq_reset`` (soft-buffer reads of the combining
 job begun and fewer than its buffer needs) and of ``enc_reset`` (input read
 and fewer output bursts than its bytes need) made both late resets and the
 early reset of ``harq_reset`` fail (3 to 24 s), and both tests pass on seeds 1
-and 2. These three changes are not in this version, so the weaknesses above
-stand until they are.
+and 2. A PERM change in ``random`` at its middle job, when none came before,
+made the standard-table fault fail on all five seeds (7 to 14 s), which pass
+without it. These four changes are not in this version, so the weaknesses
+above stand until they are.
 
 The ``err_*`` tests take the error rules of the interface note (sections
 "Completion", "Interrupt and halt", "Encode jobs" and "Where requests meet")
