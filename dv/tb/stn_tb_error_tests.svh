@@ -403,9 +403,8 @@ class stn_tb_error_tests extends stn_tb_host_tests;
   // checks that the held jobs are held, reads the old soft buffer of the dependent jobs
   // from memory, then one RESUME
   task err_halt_point(stn_tb_job halting, stn_tb_job dependents[$], int hold_cycles);
-    bit reached;
-    wait_halt_noted(1500000, halting.num, reached);
-    if (!reached) return;
+    wait_halt_noted(1500000, halting.num);
+    if (!halt_reached()) return;
     env.cycles(hold_cycles);
     env.host.read_expect(REG_STATUS, env.advanced > env.consumed ? 32'h3 : 32'h2, 32'h3,
                          "STATUS busy and halted with jobs held");

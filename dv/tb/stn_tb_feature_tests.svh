@@ -597,8 +597,7 @@ class stn_tb_feature_tests extends stn_tb_tests;
   endtask
 
   task wait_halt(stn_tb_job halting, int hold_cycles);
-    bit reached;
-    wait_halt_noted(3000000, halting.num, reached);
+    wait_halt_noted(3000000, halting.num);
     env.cycles(hold_cycles);
   endtask
 

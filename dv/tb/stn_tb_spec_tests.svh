@@ -314,7 +314,6 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
     int        columns[32];
     int        other[32];
     int        entry;
-    bit        reached;
 
     quiet_host();
     random_table(columns);
@@ -388,7 +387,7 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
     env.consumer_paused = 1'b0;
     foreach (list[i]) env.submit(list[i], 1'b0);
     env.advance_pi();
-    wait_halt_noted(400000, -1, reached);
+    wait_halt_noted(400000, -1);
     quiet_host();
     env.host.read_expect(REG_STATUS, 3, 32'h3, "STATUS halted with a job held");
     env.host.write_expect(REG_PERM_BASE + 12'(4 * entry), 32'(columns[entry]), SLVERR,
@@ -688,7 +687,6 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
   task spec_reset_halted();
     stn_tb_job list[$];
     stn_tb_job h;
-    bit        reached;
     for (int round = 0; round < 2; round++) begin
       list.delete();
       env.auto_resume = 1'b0;
@@ -700,7 +698,7 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
         env.consumer_paused = 1'b0;
         foreach (list[i]) env.submit(list[i], 1'b0);
         env.advance_pi();
-        wait_halt_noted(400000, -1, reached);
+        wait_halt_noted(400000, -1);
         quiet_host();
         env.set_irq_enable(1'b1);
       end else begin

@@ -313,25 +313,25 @@ class stn_tb_tests;
   // DISPATCH HALT
   // The halting job and every job dispatched before the halt must be in within max_cycles,
   // or the test fails naming job num (-1 for none)
-  task wait_halt_noted(int max_cycles, int num, output bit reached);
+  task wait_halt_noted(int max_cycles, int num);
     longint deadline = env.vif.cycle + longint'(max_cycles);
-    while ((env.halt_dispatch < 0 || env.consumed != env.halt_dispatch) && env.vif.cycle < deadline) begin
-      env.cycles(10);
-    end
-    reached = env.halt_dispatch >= 0 && env.consumed == env.halt_dispatch;
-    if (!reached) begin
+    while (!halt_reached() && env.vif.cycle < deadline) env.cycles(10);
+    if (!halt_reached()) begin
       stn_tb_report::fail(num, "halt", "halting job and the jobs dispatched before it in",
                           $sformatf("%0d of %0d jobs in", env.consumed, env.advanced));
     end
   endtask
 
+  function bit halt_reached();
+    return env.halt_dispatch >= 0 && env.consumed == env.halt_dispatch;
+  endfunction
+
   // AXI ERRORS
   // Dispatch stays halted until every job dispatched before the halt is in and a hold has
   // passed, with no read, write or completion of the jobs behind. Then one RESUME.
   task hold_then_resume(stn_tb_job halting, int hold_cycles);
-    bit reached;
-    wait_halt_noted(1500000, halting.num, reached);
-    if (!reached) return;
+    wait_halt_noted(1500000, halting.num);
+    if (!halt_reached()) return;
     if (env.halts.size() == 0 || env.halts[0] != halting.seq) begin
       stn_tb_report::fail(halting.num, "earliest halting job", $sformatf("index %0d", halting.index),
                           env.halts.size() == 0 ? "none" : $sformatf("index %0d",
