@@ -36,7 +36,6 @@ class stn_tb_error_tests extends stn_tb_host_tests;
   stn_job_result err_clean[int];
   stn_tb_window  err_sb_window[int];
   int            err_cases;
-  int            err_cycles_exact;  // failed jobs whose CYCLES met the o_irq rise exactly
   bit            err_irq_alone;  // only the failed job of the round interrupts
 
   function new(stn_tb_env env, int jobs, string latency_file);
@@ -523,7 +522,6 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     $display("ERROR job %0d: CYCLES %0d, o_irq rise %0d cycles after the first request, %s",
              x.num, cycles, rise - shown, oldest ? "oldest job" : "behind unposted jobs");
     stn_tb_cover::hit(oldest ? "err_cycles_by_irq" : "err_cycles_waited");
-    err_cycles_exact += int'(oldest);
   endfunction
 
   function bit err_allowed(status_e seen, status_e allowed[$]);
@@ -641,7 +639,7 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     env.auto_resume = 1'b1;
     finish_jobs(200000);
     stn_tb_report::check_int(-1, "failed jobs judged", oldest_round ? 7 : 6, err_cases);
-    if (oldest_round && err_cycles_exact == 0) begin
+    if (oldest_round && !stn_tb_cover::hits.exists("err_cycles_by_irq")) begin
       stn_tb_report::fail(-1, "test precondition: CYCLES of a failed job against its o_irq rise",
                           "checked as the oldest job", "never");
     end
