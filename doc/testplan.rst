@@ -764,10 +764,13 @@ test                         finding checks
                                      SB_WRITE whole
 ``err_encrd``, ``err_encwr`` ---     the same on the encoder input read and output
                                      write, with decode jobs ahead and behind.
-                                     ``err_encrd`` has the seventh round too, with
-                                     a K = 6,144 encode job failing on its last
-                                     read beat while the decode job behind it
-                                     loads
+                                     Both have the seventh round too, with a
+                                     K = 6,144 encode job first in the ring.
+                                     ``err_encrd`` fails it on its last read beat
+                                     while the decode job behind it loads, and
+                                     ``err_encwr`` on its middle write response
+                                     while a decode job behind it runs to its
+                                     iteration limit
 ``err_double``               DR5     two errors in one job: an LLR or soft-buffer
                                      read error followed by the held-back error
                                      response of an earlier soft-buffer write
@@ -838,11 +841,11 @@ job, the job with the error, the next transmission of its block on its soft
 buffer when it halts, and a decode job behind. A round of ``err_encrd`` or
 ``err_encwr`` has decode jobs on both sides of the failed encode job. The six
 rounds of a test put SLVERR and then DECERR on the first, middle and last
-beat or response of the stream. ``err_llr``, ``err_sbrd``, ``err_sbwr`` and
-``err_encrd`` add a seventh round, described with the CYCLES check below. A
-DECERR read answers every beat of its burst, every errored read beat carries
-inverted data and a DECERR write burst is not stored, so a block that used
-the data of an errored beat would write a wrong soft-buffer value.
+beat or response of the stream. Every test but ``err_decwr`` adds a seventh
+round, described with the CYCLES check below. A DECERR read answers every
+beat of its burst, every errored read beat carries inverted data and a DECERR
+write burst is not stored, so a block that used the data of an errored beat
+would write a wrong soft-buffer value.
 Soft-buffer errors fall in walk order, and the first and last words of a
 walk are different words because the jobs use rv 1 with Ncb in (48R, 56R],
 which puts k0 at 16R. The last read of a job of several walks is in its last
@@ -876,7 +879,8 @@ every burst and every error response, and each failed job is judged on them:
   decode job start only after its load has ended, so in that round of
   ``err_llr``, ``err_sbrd`` and ``err_sbwr`` the encode job runs after the
   failed job and no company is asked for. In ``err_encrd`` the decode job
-  behind loads beside the failed encode job,
+  behind loads beside the failed encode job, and in ``err_encwr`` a decode
+  job behind, run to its iteration limit, decodes beside the failed write,
 * after a load error (ID 0, 1 or 2) each byte of SB_OUT holds its old value
   or the value after one of the job's walks, from the model's rate recovery
   with the LLRs of the first walks, and no byte is written more often than

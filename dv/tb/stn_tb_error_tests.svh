@@ -624,11 +624,11 @@ class stn_tb_error_tests extends stn_tb_host_tests;
   // Each round has a decode job ahead that runs to its limit, an encode job beside it (or,
   // for an encoder stream, decode jobs on both sides), the failed job, and jobs behind it.
   // A halting job has the next transmission of its block queued behind on its soft buffer.
-  // A job that fails in its load is never the oldest behind the job ahead, so the load
-  // streams and the encoder read add a round with the failed job first in the ring, to
-  // check its CYCLES exactly against the o_irq rise.
+  // A job that fails in its load or in the encoder is never the oldest behind the job
+  // ahead, so every stream but the decoded-bit write adds a round with the failed job first
+  // in the ring, to check its CYCLES exactly against the o_irq rise.
   task err_stream_test(stream_e s);
-    bit oldest_round = s inside {STREAM_LLR_RD, STREAM_SB_RD, STREAM_SB_WR, STREAM_ENC_RD};
+    bit oldest_round = s != STREAM_DEC_WR;
     err_start();
     for (int round = 0; round < 6; round++) begin
       err_round(s, round >= 3, at_e'(round % 3), round);
@@ -698,7 +698,14 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     // Jobs behind a decode job start only once its load has ended, so with the failed job
     // first in the ring the encode job runs after it and no company is asked for. A failed
     // encode job first in the ring has the load of the decode job behind beside its last read.
+    // A K = 6,144 encode job writes only after it has read and encoded its block, so for the
+    // write a decode job that runs to its limit goes right behind it.
     if (first && !encoder) list.push_back(beside);
+    if (first && s == STREAM_ENC_WR) begin
+      list.push_back(err_long_job(stn_qpp_table::k_at(env.range(130, 150))));
+      list[$].what = "behind, to the iteration limit";
+      others.push_back(list[$]);
+    end
     if (x.exp.halt) begin
       dependents.push_back(err_dependent(x));
       list.push_back(dependents[0]);
