@@ -745,10 +745,11 @@ test                         finding checks
                                      behind: status, SB_INVALID, HALT, the halt and
                                      resume checks after a hold, every job around
                                      it against the model, and the error checks
-                                     below. A seventh round puts the failed job
-                                     first in the ring, with the encode job
-                                     behind, so that its CYCLES is checked
-                                     exactly against the ``o_irq`` rise
+                                     below. A seventh round puts the failed job,
+                                     without SB_WRITE, first in the ring with the
+                                     encode job behind, so that its CYCLES is
+                                     checked exactly against the ``o_irq`` rise
+                                     with the encode job beside its load
 ``err_sbrd``                 DR5     the same on the soft-buffer read: combining
                                      jobs with and without SB_WRITE, one of
                                      three walks, and a first transmission whose
@@ -875,12 +876,21 @@ every burst and every error response, and each failed job is judged on them:
   ahead, which is not counted, and the rise bounds CYCLES from above only.
   In the first six rounds the job ahead is always still running, so the
   seventh round puts the failed job first in the ring, and the test fails as
-  a test precondition when no failed job was checked exactly. Jobs behind a
-  decode job start only after its load has ended, so in that round of
-  ``err_llr``, ``err_sbrd`` and ``err_sbwr`` the encode job runs after the
-  failed job and no company is asked for. In ``err_encrd`` the decode job
-  behind loads beside the failed encode job, and in ``err_encwr`` a decode
-  job behind, run to its iteration limit, decodes beside the failed write,
+  a test precondition when no failed job was checked exactly,
+* the company of the seventh round, which can only come from behind. In
+  ``err_encrd`` the decode job behind loads beside the failed encode job,
+  and in ``err_encwr`` a decode job behind, run to its iteration limit,
+  decodes beside the failed write. Behind a failed decode job the interface
+  note allows an encode job to start before the load has ended, because the
+  encoder runs beside the decode pipeline, only loads and outputs run one at
+  a time, and jobs dispatched before a halt run on (sections "Interrupt and
+  halt", "Encode jobs" and "Where requests meet"). That round therefore asks
+  for company like the others. In ``err_llr`` and ``err_sbrd`` its failed
+  job has no SB_WRITE and cannot halt dispatch, and the encode job behind
+  starts beside its load. The failed job of ``err_sbwr`` must have
+  SB_WRITE, and the block starts no job behind such a job before its load
+  has ended, so ``err_sbwr`` fails that precondition on seeds 1 and 2 and is
+  kept as a known issue,
 * after a load error (ID 0, 1 or 2) each byte of SB_OUT holds its old value
   or the value after one of the job's walks, from the model's rate recovery
   with the LLRs of the first walks, and no byte is written more often than

@@ -678,6 +678,10 @@ class stn_tb_error_tests extends stn_tb_host_tests;
       else beside = err_encode_job(env.gen.pick_k(30), "beside");
       others.push_back(beside);
       if (!first) list.push_back(beside);
+
+      // Without SB_WRITE the failed job cannot halt dispatch, so the encode job behind it
+      // can start beside its load
+      if (first) sb_write = 1'b0;
       case (s)
         STREAM_SB_RD: begin
           // A HARQ job, or a first transmission that reads its own output back
@@ -695,11 +699,10 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     err_arm(x, s, at, decerr);
     list.push_back(x);
 
-    // Jobs behind a decode job start only once its load has ended, so with the failed job
-    // first in the ring the encode job runs after it and no company is asked for. A failed
-    // encode job first in the ring has the load of the decode job behind beside its last read.
-    // A K = 6,144 encode job writes only after it has read and encoded its block, so for the
-    // write a decode job that runs to its limit goes right behind it.
+    // With the failed job first in the ring the company comes from behind: the encode job
+    // behind a failed load, or the decode job behind a failed encode job. A K = 6,144 encode
+    // job writes only after it has read and encoded its block, so for the write a decode job
+    // that runs to its limit goes right behind it.
     if (first && !encoder) list.push_back(beside);
     if (first && s == STREAM_ENC_WR) begin
       list.push_back(err_long_job(stn_qpp_table::k_at(env.range(130, 150))));
@@ -725,7 +728,7 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     env.advance_pi();
     if (x.exp.halt) err_halt_point(x, dependents, env.range(1000, 3000));
     env.drain(1500000);
-    err_judge(x, others, '{x.exp.status}, !first || encoder);
+    err_judge(x, others, '{x.exp.status});
     err_irq_alone = 1'b0;
     check_fault_fired(x);
   endtask
