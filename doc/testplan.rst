@@ -921,12 +921,15 @@ burst lies in a buffer of a job that is still queued, so a burst of the
 failed job inside the buffer of another queued job would not be caught.
 
 Each ``err_*`` test was also run once on a scratch copy of the testbench
-with one fault planted in the model, in an expected value or in the
-testbench, and failed. The run times are the simulator's CPU seconds on
+with one deliberate test bug planted in the model, in an expected value or
+in the testbench, and failed. The run times are the simulator's CPU seconds on
 seed 1 (``dv/tb/run_list.sh`` plusargs, two runs in parallel on a machine
 running layout jobs and other builds, wall times 14 to 140 seconds as the
-load changed). The ten runs of the regression list pass, in 7 to 16
-seconds of CPU time each.
+load changed). The runs of the fault that reads CYCLES one higher were
+made one at a time on the seventh round as it stands now. Of the ten runs of
+the regression list, eight pass in 10 to 16 seconds of CPU time each, and
+the two runs of ``err_sbwr`` fail on the company of the seventh round and on
+nothing else.
 
 ==================== ============================================== ========
 test                 fault planted in the copy                      run time
@@ -955,7 +958,9 @@ test                 fault planted in the copy                      run time
 ``err_llr``          CYCLES read by the host one higher, caught     11 s
                      by the exact check of the seventh round, and
                      the same in ``err_sbrd``, ``err_sbwr`` and
-                     ``err_encrd`` (9 to 13 s)
+                     ``err_encrd`` (8 to 12 s)
+``err_encwr``        CYCLES read by the host one higher, caught     13 s
+                     by the exact check of the seventh round alone
 ``err_halt_queue``   the model sets no halt after a soft-buffer     13 s
                      write or LLR read error
 ==================== ============================================== ========
