@@ -757,10 +757,11 @@ test                         finding checks
                                      behind: status, SB_INVALID, HALT, the halt and
                                      resume checks after a hold, every job around
                                      it against the model, and the error checks
-                                     below. A seventh round puts the failed job
-                                     first in the ring, with the encode job
-                                     behind, so that its CYCLES is checked
-                                     exactly against the ``o_irq`` rise
+                                     below. A seventh round puts the failed job,
+                                     without SB_WRITE, first in the ring with the
+                                     encode job behind, so that its CYCLES is
+                                     checked exactly against the ``o_irq`` rise
+                                     with the encode job beside its load
 ``err_sbrd``                 DR5     the same on the soft-buffer read: combining
                                      jobs with and without SB_WRITE, one of
                                      three walks, and a first transmission whose
@@ -776,10 +777,13 @@ test                         finding checks
                                      SB_WRITE whole
 ``err_encrd``, ``err_encwr`` ---     the same on the encoder input read and output
                                      write, with decode jobs ahead and behind.
-                                     ``err_encrd`` has the seventh round too, with
-                                     a K = 6,144 encode job failing on its last
-                                     read beat while the decode job behind it
-                                     loads
+                                     Both have the seventh round too, with a
+                                     K = 6,144 encode job first in the ring.
+                                     ``err_encrd`` fails it on its last read beat
+                                     while the decode job behind it loads, and
+                                     ``err_encwr`` on its middle write response
+                                     while a decode job behind it runs to its
+                                     iteration limit
 ``err_double``               DR5     two errors in one job: an LLR or soft-buffer
                                      read error followed by the held-back error
                                      response of an earlier soft-buffer write
@@ -949,11 +953,11 @@ job, the job with the error, the next transmission of its block on its soft
 buffer when it halts, and a decode job behind. A round of ``err_encrd`` or
 ``err_encwr`` has decode jobs on both sides of the failed encode job. The six
 rounds of a test put SLVERR and then DECERR on the first, middle and last
-beat or response of the stream. ``err_llr``, ``err_sbrd``, ``err_sbwr`` and
-``err_encrd`` add a seventh round, described with the CYCLES check below. A
-DECERR read answers every beat of its burst, every errored read beat carries
-inverted data and a DECERR write burst is not stored, so a block that used
-the data of an errored beat would write a wrong soft-buffer value.
+beat or response of the stream. Every test but ``err_decwr`` adds a seventh
+round, described with the CYCLES check below. A DECERR read answers every
+beat of its burst, every errored read beat carries inverted data and a DECERR
+write burst is not stored, so a block that used the data of an errored beat
+would write a wrong soft-buffer value.
 Soft-buffer errors fall in walk order, and the first and last words of a
 walk are different words because the jobs use rv 1 with Ncb in (48R, 56R],
 which puts k0 at 16R. The last read of a job of several walks is in its last
@@ -983,11 +987,21 @@ every burst and every error response, and each failed job is judged on them:
   ahead, which is not counted, and the rise bounds CYCLES from above only.
   In the first six rounds the job ahead is always still running, so the
   seventh round puts the failed job first in the ring, and the test fails as
-  a test precondition when no failed job was checked exactly. Jobs behind a
-  decode job start only after its load has ended, so in that round of
-  ``err_llr``, ``err_sbrd`` and ``err_sbwr`` the encode job runs after the
-  failed job and no company is asked for. In ``err_encrd`` the decode job
-  behind loads beside the failed encode job,
+  a test precondition when no failed job was checked exactly,
+* the company of the seventh round, which can only come from behind. In
+  ``err_encrd`` the decode job behind loads beside the failed encode job,
+  and in ``err_encwr`` a decode job behind, run to its iteration limit,
+  decodes beside the failed write. Behind a failed decode job the interface
+  note allows an encode job to start before the load has ended, because the
+  encoder runs beside the decode pipeline, only loads and outputs run one at
+  a time, and jobs dispatched before a halt run on (sections "Interrupt and
+  halt", "Encode jobs" and "Where requests meet"). That round therefore asks
+  for company like the others. In ``err_llr`` and ``err_sbrd`` its failed
+  job has no SB_WRITE and cannot halt dispatch, and the encode job behind
+  starts beside its load. The failed job of ``err_sbwr`` must have
+  SB_WRITE, and the block starts no job behind such a job before its load
+  has ended, so ``err_sbwr`` fails that precondition on seeds 1 and 2 and is
+  kept as a known issue,
 * after a load error (ID 0, 1 or 2) each byte of SB_OUT holds its old value
   or the value after one of the job's walks, from the model's rate recovery
   with the LLRs of the first walks, and no byte is written more often than
@@ -1018,12 +1032,15 @@ burst lies in a buffer of a job that is still queued, so a burst of the
 failed job inside the buffer of another queued job would not be caught.
 
 Each ``err_*`` test was also run once on a scratch copy of the testbench
-with one fault planted in the model, in an expected value or in the
-testbench, and failed. The run times are the simulator's CPU seconds on
+with one deliberate test bug planted in the model, in an expected value or
+in the testbench, and failed. The run times are the simulator's CPU seconds on
 seed 1 (``dv/tb/run_list.sh`` plusargs, two runs in parallel on a machine
 running layout jobs and other builds, wall times 14 to 140 seconds as the
-load changed). The ten runs of the regression list pass, in 7 to 16
-seconds of CPU time each.
+load changed). The runs of the fault that reads CYCLES one higher were
+made one at a time on the seventh round as it stands now. Of the ten runs of
+the regression list, eight pass in 10 to 16 seconds of CPU time each, and
+the two runs of ``err_sbwr`` fail on the company of the seventh round and on
+nothing else.
 
 ==================== ============================================== ========
 test                 fault planted in the copy                      run time
@@ -1052,7 +1069,9 @@ test                 fault planted in the copy                      run time
 ``err_llr``          CYCLES read by the host one higher, caught     11 s
                      by the exact check of the seventh round, and
                      the same in ``err_sbrd``, ``err_sbwr`` and
-                     ``err_encrd`` (9 to 13 s)
+                     ``err_encrd`` (8 to 12 s)
+``err_encwr``        CYCLES read by the host one higher, caught     13 s
+                     by the exact check of the seventh round alone
 ``err_halt_queue``   the model sets no halt after a soft-buffer     13 s
                      write or LLR read error
 ==================== ============================================== ========

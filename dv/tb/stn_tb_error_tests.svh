@@ -36,7 +36,6 @@ class stn_tb_error_tests extends stn_tb_host_tests;
   stn_job_result err_clean[int];
   stn_tb_window  err_sb_window[int];
   int            err_cases;
-  int            err_cycles_exact;  // failed jobs whose CYCLES met the o_irq rise exactly
   bit            err_irq_alone;  // only the failed job of the round interrupts
 
   function new(stn_tb_env env, int jobs, string latency_file);
@@ -403,9 +402,8 @@ class stn_tb_error_tests extends stn_tb_host_tests;
   // checks that the held jobs are held, reads the old soft buffer of the dependent jobs
   // from memory, then one RESUME
   task err_halt_point(stn_tb_job halting, stn_tb_job dependents[$], int hold_cycles);
-    bit reached;
-    wait_halt_noted(1500000, halting.num, reached);
-    if (!reached) return;
+    wait_halt_noted(1500000, halting.num);
+    if (!halt_reached()) return;
     env.cycles(hold_cycles);
     env.host.read_expect(REG_STATUS, env.advanced > env.consumed ? 32'h3 : 32'h2, 32'h3,
                          "STATUS busy and halted with jobs held");
@@ -524,7 +522,6 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     $display("ERROR job %0d: CYCLES %0d, o_irq rise %0d cycles after the first request, %s",
              x.num, cycles, rise - shown, oldest ? "oldest job" : "behind unposted jobs");
     stn_tb_cover::hit(oldest ? "err_cycles_by_irq" : "err_cycles_waited");
-    err_cycles_exact += int'(oldest);
   endfunction
 
   function bit err_allowed(status_e seen, status_e allowed[$]);
@@ -627,11 +624,11 @@ class stn_tb_error_tests extends stn_tb_host_tests;
   // Each round has a decode job ahead that runs to its limit, an encode job beside it (or,
   // for an encoder stream, decode jobs on both sides), the failed job, and jobs behind it.
   // A halting job has the next transmission of its block queued behind on its soft buffer.
-  // A job that fails in its load is never the oldest behind the job ahead, so the load
-  // streams and the encoder read add a round with the failed job first in the ring, to
-  // check its CYCLES exactly against the o_irq rise.
+  // A job that fails in its load or in the encoder is never the oldest behind the job
+  // ahead, so every stream but the decoded-bit write adds a round with the failed job first
+  // in the ring, to check its CYCLES exactly against the o_irq rise.
   task err_stream_test(stream_e s);
-    bit oldest_round = s inside {STREAM_LLR_RD, STREAM_SB_RD, STREAM_SB_WR, STREAM_ENC_RD};
+    bit oldest_round = s != STREAM_DEC_WR;
     err_start();
     for (int round = 0; round < 6; round++) begin
       err_round(s, round >= 3, at_e'(round % 3), round);
@@ -642,7 +639,7 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     env.auto_resume = 1'b1;
     finish_jobs(200000);
     stn_tb_report::check_int(-1, "failed jobs judged", oldest_round ? 7 : 6, err_cases);
-    if (oldest_round && err_cycles_exact == 0) begin
+    if (oldest_round && !stn_tb_cover::hits.exists("err_cycles_by_irq")) begin
       stn_tb_report::fail(-1, "test precondition: CYCLES of a failed job against its o_irq rise",
                           "checked as the oldest job", "never");
     end
@@ -681,6 +678,10 @@ class stn_tb_error_tests extends stn_tb_host_tests;
       else beside = err_encode_job(env.gen.pick_k(30), "beside");
       others.push_back(beside);
       if (!first) list.push_back(beside);
+
+      // Without SB_WRITE the failed job cannot halt dispatch, so the encode job behind it
+      // can start beside its load
+      if (first) sb_write = 1'b0;
       case (s)
         STREAM_SB_RD: begin
           // A HARQ job, or a first transmission that reads its own output back
@@ -698,10 +699,16 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     err_arm(x, s, at, decerr);
     list.push_back(x);
 
-    // Jobs behind a decode job start only once its load has ended, so with the failed job
-    // first in the ring the encode job runs after it and no company is asked for. A failed
-    // encode job first in the ring has the load of the decode job behind beside its last read.
+    // With the failed job first in the ring the company comes from behind: the encode job
+    // behind a failed load, or the decode job behind a failed encode job. A K = 6,144 encode
+    // job writes only after it has read and encoded its block, so for the write a decode job
+    // that runs to its limit goes right behind it.
     if (first && !encoder) list.push_back(beside);
+    if (first && s == STREAM_ENC_WR) begin
+      list.push_back(err_long_job(stn_qpp_table::k_at(env.range(130, 150))));
+      list[$].what = "behind, to the iteration limit";
+      others.push_back(list[$]);
+    end
     if (x.exp.halt) begin
       dependents.push_back(err_dependent(x));
       list.push_back(dependents[0]);
@@ -721,7 +728,7 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     env.advance_pi();
     if (x.exp.halt) err_halt_point(x, dependents, env.range(1000, 3000));
     env.drain(1500000);
-    err_judge(x, others, '{x.exp.status}, !first || encoder);
+    err_judge(x, others, '{x.exp.status});
     err_irq_alone = 1'b0;
     check_fault_fired(x);
   endtask
