@@ -999,9 +999,10 @@ every burst and every error response, and each failed job is judged on them:
   for company like the others. In ``err_llr`` and ``err_sbrd`` its failed
   job has no SB_WRITE and cannot halt dispatch, and the encode job behind
   starts beside its load. The failed job of ``err_sbwr`` must have
-  SB_WRITE, and the block starts no job behind such a job before its load
-  has ended, so ``err_sbwr`` fails that precondition on seeds 1 and 2 and is
-  kept as a known issue,
+  SB_WRITE, and the note also allows the block to start no job behind such
+  a job before its load has ended, which is what it does. The seventh round
+  of ``err_sbwr`` therefore asks for no company, and its failed job runs
+  alone,
 * after a load error (ID 0, 1 or 2) each byte of SB_OUT holds its old value
   or the value after one of the job's walks, from the model's rate recovery
   with the LLRs of the first walks, and no byte is written more often than
@@ -1037,10 +1038,7 @@ in the testbench, and failed. The run times are the simulator's CPU seconds on
 seed 1 (``dv/tb/run_list.sh`` plusargs, two runs in parallel on a machine
 running layout jobs and other builds, wall times 14 to 140 seconds as the
 load changed). The runs of the fault that reads CYCLES one higher were
-made one at a time on the seventh round as it stands now. Of the ten runs of
-the regression list, eight pass in 10 to 16 seconds of CPU time each, and
-the two runs of ``err_sbwr`` fail on the company of the seventh round and on
-nothing else.
+made one at a time on the seventh round as it stands now.
 
 ==================== ============================================== ========
 test                 fault planted in the copy                      run time

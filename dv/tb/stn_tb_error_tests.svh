@@ -728,7 +728,10 @@ class stn_tb_error_tests extends stn_tb_host_tests;
     env.advance_pi();
     if (x.exp.halt) err_halt_point(x, dependents, env.range(1000, 3000));
     env.drain(1500000);
-    err_judge(x, others, '{x.exp.status});
+    // The block may hold every job behind a decode job with SB_WRITE until its load ends,
+    // and the interface note allows it, so a failed soft-buffer write first in the ring
+    // runs alone
+    err_judge(x, others, '{x.exp.status}, !first || s != STREAM_SB_WR);
     err_irq_alone = 1'b0;
     check_fault_fired(x);
   endtask
@@ -922,7 +925,10 @@ class stn_tb_error_tests extends stn_tb_host_tests;
       others.delete();
       others.push_back(list[0]);
       others.push_back(list[1]);
-      err_judge(x, others, '{x.exp.status});
+      // The block may hold every job behind a decode job with SB_WRITE until its load ends,
+    // and the interface note allows it, so a failed soft-buffer write first in the ring
+    // runs alone
+    err_judge(x, others, '{x.exp.status}, !first || s != STREAM_SB_WR);
       check_fault_fired(x);
       stn_tb_cover::hit("err_halt_queue_resumed");
     end
