@@ -908,41 +908,37 @@ test                 fault planted in the copy                      verdict run 
                      engine of a half-iteration with decisions
 ==================== ============================================== ======= ========
 
-These checks could not fail:
+These checks could not fail, and each is changed in this version:
 
-* ``harq_saturate`` sends every transmission of a chain noiseless, so each
-  byte already sits at 31 or -31 with the sign of the value it meets. Keeping
-  the byte, summing and saturating at the end all give what walk-by-walk
-  saturation gives (decoder note, section "Rate recovery"). ``random_harq``
-  fails on the first fault and ``harq_repeat`` on the second, but the case
-  of the requirements is not checked by the test written for it.
-* ``harq_reset`` and ``enc_reset`` wait for the job to start and then reset
-  after a random delay, but do not check that the job is still in its
-  combining load, or still running, when the reset comes.
-* ``random`` changes PERM with a chance of 5% per job, and only seed 5 of
-  its list changes it with jobs behind, so seeds 1 to 4 never use a custom
-  table.
-* ``strong_channel`` decodes the transmitted bits with or without the limit
-  of 88 (DR12), so on seed 1 its jobs never reach the metric spread that the
-  limit guards against. The check of that limit is the saturated-input cases
-  of ``make test-siso``, which were not run here.
-* ``acc_last_stage`` drew its jobs on the model's last-stage flags alone.
-  This version holds the flags against the decided states the trace ends
-  with, and the same fault then fails the test (4 s). Seeds 1 and 2 pass
-  unplanted.
+* ``harq_saturate`` sent every transmission of a chain noiseless, so each
+  byte already sat at 31 or -31 with the sign of the value it met. Keeping
+  the byte, summing and saturating at the end all gave what walk-by-walk
+  saturation gives (decoder note, section "Rate recovery"). The last
+  transmission of each chain now carries sign errors on 12% of its bytes,
+  and a precondition requires bytes of the other sign to meet values at 31
+  or -31 in its walk. Both faults then fail (7 and 8 s).
+* ``harq_reset`` and ``enc_reset`` waited for the job to start and then
+  reset after a random delay, without checking that the job was still in its
+  combining load, or still running, when the reset came. Each now checks
+  before the reset that the soft-buffer reads of the combining job have
+  begun with fewer bursts than its buffer needs (``harq_reset``), or that
+  the encode job has read its input and written fewer bursts than its bytes
+  need (``enc_reset``). Both late resets and the early reset of
+  ``harq_reset`` then fail (3 to 24 s).
+* ``random`` changed PERM with a chance of 5% per job, and only seed 5 of
+  its list changed it with jobs behind, so seeds 1 to 4 never used a custom
+  table. It now changes PERM at its middle job when no change came before,
+  and the standard-table fault fails on all five seeds (7 to 14 s).
+* ``acc_last_stage`` drew its jobs on the model's last-stage flags alone. It
+  now holds the flags against the decided states the trace ends with, and
+  the same fault fails the test (4 s).
 
-A change to ``harq_saturate`` was run on a scratch copy: the last transmission
-of each chain carries sign errors on 12% of its bytes, and a precondition
-requires bytes of the other sign to meet values at 31 or -31 in its walk.
-With it both surviving faults fail (7 and 8 s), and seeds 1 and 2 pass. A
-check before each reset of ``harq_reset`` (soft-buffer reads of the combining
-job begun and fewer than its buffer needs) and of ``enc_reset`` (input read
-and fewer output bursts than its bytes need) made both late resets and the
-early reset of ``harq_reset`` fail (3 to 24 s), and both tests pass on seeds 1
-and 2. A PERM change in ``random`` at its middle job, when none came before,
-made the standard-table fault fail on all five seeds (7 to 14 s), which pass
-without it. These four changes are not in this version, so the weaknesses
-above stand until they are.
+The changed tests pass unplanted on seeds 1 and 2 (``random`` on its five
+seeds), each run on a scratch build of the changed classes. One check stands
+as it was. ``strong_channel`` decodes the transmitted bits with or without
+the limit of 88 (DR12), so on seed 1 its jobs never reach the metric spread
+that the limit guards against. The check of that limit is the saturated-input
+cases of ``make test-siso``.
 
 The ``err_*`` tests take the error rules of the interface note (sections
 "Completion", "Interrupt and halt", "Encode jobs" and "Where requests meet")

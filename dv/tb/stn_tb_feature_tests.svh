@@ -482,10 +482,19 @@ class stn_tb_feature_tests extends stn_tb_tests;
     return count;
   endfunction
 
-  // Combining that saturates while the walks wrap past Ncb
+  // Combining that saturates while the walks wrap past Ncb. The last transmission of a
+  // chain carries sign errors, so values held at the 6-bit limit take bytes of the other
+  // sign, and its soft buffer shows whether the old one was combined and saturated.
   task harq_saturate();
     int        orders[4][4] = '{'{0, 2, 3, 1}, '{3, 1, 0, 2}, '{2, 0, 1, 3}, '{1, 3, 2, 0}};
     stn_tb_job list[$];
+    stn_tb_job last;
+    int        stream[];
+    int        index[];
+    int        value[];
+    int        start;
+    int        taken;
+    int        reversed;
     for (int c = 0; c < 2 + jobs; c++) begin
       int        rvs[$];
       stn_tb_job first = env.gen.make(c == 0 ? K_MIN : c == 1 ? K_MAX : env.gen.pick_k(10));
@@ -495,7 +504,32 @@ class stn_tb_feature_tests extends stn_tb_tests;
       first.d.sb_write = 1'b1;
       first.d.iter_limit = ITER_W'(env.range(1, 3));
       harq_chain(list, first, rvs, c % 2 == 0, 1'b1, env.range(70, 180));
-      require(list[$], saturated(list[$]) > int'(list[$].d.ncb) / 4, "sums at the 6-bit limit");
+      last = list[$];
+      foreach (last.llr[i]) if (env.gen.chance(12)) last.llr[i] = last.llr[i] == -128 ? 8'sd100 : -last.llr[i];
+      last.what = {last.what, ", sign errors"};
+      env.expect_result(last);
+      env.load(last);
+      require(last, saturated(last) > int'(last.d.ncb) / 4, "sums at the 6-bit limit");
+
+      // Bytes of the other sign on values at the limit, in the walk order of the decoder note
+      stn_rm_model::cb_map(int'(last.d.k), int'(last.d.f), last.perm, stream, index);
+      start = stn_rm_model::k0(int'(last.d.k), int'(last.d.ncb), int'(last.d.rv));
+      value = new[int'(last.d.ncb)];
+      foreach (value[q]) value[q] = stn_rm_model::sat(int'(last.sb_old[q]), CH_MAX);
+      taken = 0;
+      reversed = 0;
+      for (int walk = 0; walk < last.walks; walk++) begin
+        for (int step = 0; step < int'(last.d.ncb) && taken < int'(last.d.e); step++) begin
+          int q = (start + step) % int'(last.d.ncb);
+          int x;
+          if (stream[q] < 0) continue;
+          x = stn_rm_model::sat(int'(last.llr[taken]), CH_MAX);
+          taken++;
+          if ((value[q] == CH_MAX && x < 0) || (value[q] == -CH_MAX && x > 0)) reversed++;
+          value[q] = stn_rm_model::sat(value[q] + x, CH_MAX);
+        end
+      end
+      require(last, reversed > 0, "bytes of the other sign on values at the 6-bit limit");
       foreach (list[i]) env.submit(list[i], env.gen.chance(50));
       env.advance_pi();
       stn_tb_cover::hit("harq_saturate");
@@ -615,6 +649,7 @@ class stn_tb_feature_tests extends stn_tb_tests;
     stn_tb_job first = env.gen.make(K_MAX);
     int        rvs[$] = '{0, 2};
     longint    deadline;
+    int        bursts;
     harq_chain(list, first, rvs, 1'b1, 1'b0, 60);
     while (list.size() < RING_SLOTS) list.push_back(valid_job(env.gen.pick_k(10)));
     env.consumer_paused = 1'b1;
@@ -628,6 +663,12 @@ class stn_tb_feature_tests extends stn_tb_tests;
     end
     require(list[1], env.vif.cycle < deadline, "combining job loading");
     env.cycles(env.range(0, 200));
+
+    // Fewer bursts than its soft buffer needs, so the read is still going at the reset
+    bursts = env.mem.count_bursts(1'b1, STREAM_SB_RD, list[1].d.sb_in_addr,
+                                  list[1].d.sb_in_addr + 32'(list[1].d.ncb), 0);
+    require(list[1], bursts > 0 && bursts < (int'(list[1].d.ncb) + 127) / 128,
+            "soft-buffer read open at the reset");
     env.reset_dut(env.range(1, 4));
     stn_tb_cover::hit("reset_during_harq_load");
     env.consumer_paused = 1'b0;
@@ -826,6 +867,13 @@ class stn_tb_feature_tests extends stn_tb_tests;
     end
     require(e, env.vif.cycle < deadline, "encode job running");
     env.cycles(env.range(50, 3000));
+
+    // Input read and fewer output bursts than its bytes need, so the job is still running
+    require(e, env.mem.count_bursts(1'b1, STREAM_ENC_RD, e.d.llr_addr,
+                                    e.d.llr_addr + 32'(e.in_bytes()), 0) > 0
+               && env.mem.count_bursts(1'b0, STREAM_ENC_WR, e.d.out_addr,
+                                       e.d.out_addr + 32'(e.out_bytes()), 0)
+               < (e.out_bytes() + 127) / 128, "encode job running at the reset");
     env.reset_dut(env.range(1, 4));
     stn_tb_cover::hit("reset_during_encode");
     env.consumer_paused = 1'b0;

@@ -735,6 +735,7 @@ class stn_tb_tests;
   // RANDOM JOBS
   task random_jobs();
     int large_pct = env.range(3, 10);
+    bit perm_changed = 1'b0;
     random_handshakes();
     env.mem.cfg.rd_lat_max = env.range(8, 160);
     env.mem.cfg.wr_lat_max = env.range(4, 120);
@@ -744,8 +745,9 @@ class stn_tb_tests;
       stn_tb_job j = valid_job(env.gen.pick_k(large_pct));
       env.submit(j, env.gen.chance(50));
 
-      // A new column permutation once the ring has drained
-      if (env.gen.chance(5)) begin
+      // A new column permutation once the ring has drained, at least once a run
+      if (env.gen.chance(5) || (!perm_changed && i == jobs / 2)) begin
+        perm_changed = 1'b1;
         env.advance_pi();
         env.drain(1500000);
         env.perm.shuffle();
