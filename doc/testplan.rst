@@ -946,6 +946,161 @@ test                 fault planted in the copy                      run time
                      write or LLR read error
 ==================== ============================================== ========
 
+Planted faults in the control and reset tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The early-state-decision, reset, ring, halt, host-port and ``spec_*`` tests
+were checked the same way. For the main claims of each test (its row above
+and its own test preconditions), with the reachability of early state
+decision, the first access after each reset, slot ownership and halt and
+resume first, one fault was planted in a scratch copy of the model, the
+scoreboard or the testbench, and the test ran on seed 1 in that copy. Not
+every claim of a row has a fault. These are deliberate test bugs planted in
+a scratch copy, never in the project. The faults were built into two such
+copies, each fault behind its own plusarg, and every run enabled exactly one
+of them. A fault that still passed marks a check that cannot fail, and so
+does a test that passed without reaching its case. The fixes below were
+built into the same copies behind one more plusarg, so each such fault was
+run with the fix off and then on. The run times are the simulator's CPU
+seconds of the run that gave the result (``dv/tb/run_list.sh`` plusargs, one
+or two runs at a time on a machine running layout jobs and other builds,
+wall times 2 to 245 seconds).
+
+====================== ========================================== ========= ========
+test                   fault planted in the copy                  result    run time
+====================== ========================================== ========= ========
+``reset_queue_full``   the reset task of the environment returns  passed,   6 s
+                       one cycle later, so the first access after fixed
+                       every reset comes in the second cycle
+``reset_axil``         the same                                   passed,   4 s
+                                                                  fixed
+``reset_axi``          the same                                   passed,   5 s
+                                                                  fixed
+``reset_sb_write``     the same                                   passed,   6 s
+                                                                  fixed
+``esd_after_reset``    the same                                   passed,   5 s
+                                                                  fixed
+``spec_reset_halted``  the same                                   passed,   2 s
+                                                                  fixed
+``reset_host``         the same                                   passed,   5 s
+                                                                  fixed
+``reset_random``       the same                                   passed,   17 s
+                                                                  fixed
+``reset_phases``       the same, on seed 2, because seed 1 stops  passed,   25 s
+                       at an assertion of the block (below)       fixed
+``spec_same_cycle``    a read with no delay presented one cycle   passed,   5 s
+                       after the write beside it                  fixed
+``spec_irq_race``      the same                                   passed,   4 s
+                                                                  fixed
+``ring_rules``         the same                                   passed,   10 s
+                                                                  open
+``reset_host``         the W of the W-alone case never presented  passed,   6 s
+                                                                  fixed
+``reset_sb_write``     the third job loads in one walk            passed,   9 s
+                                                                  fixed
+``reset_phases``       the decode reset placed 20 cycles after    passed,   11 s
+                       the RING_PI write, before any LLR read     fixed
+``reset_axi``          the wait for two read bursts open stops    passed,   5 s
+                       at one                                     not shown
+``reset_queue_full``   the reversed PERM table never written, so  passed,   6 s
+                       the reset has nothing to clear             open
+``reset_axil``         the reset assertion of the protocol        caught    5 s
+                       checker requires AWREADY high in reset
+``esd_conflict``       parity 2 from the same block, no bit       caught    2 s
+                       flipped
+``esd_k40``            every job at T = 200                       caught    1 s
+``esd_high_snr``       the model accepts a candidate at local     caught    4 s
+                       stage 1
+``esd_crc_fail``       the descriptor checks the block's own      caught    1 s
+                       CRC24A
+``esd_crc_fail``       start iteration 2 instead of 1             caught    1 s
+``esd_random``         no job with early state decision           passed,   3 s
+                                                                  open
+``esd_random``         ``DECIDED_RD`` expected one higher where   caught    4 s
+                       it is not zero, and the same in
+                       ``esd_back_to_back`` (4 s)
+``esd_after_reset``    the reset placed after the first LLR       passed,   4 s
+                       burst, in the load instead of the decode   open
+``esd_after_reset``    the job on power-up memory at T = 200,     passed,   6 s
+                       deciding nothing                           open
+``spec_slot_owner``    the slot one past the one CQ_CI has just   caught    8 s
+                       passed written as free
+``spec_perm_busy``     the model keeps the old table after PERM   caught    4 s
+                       is taken with completions posted
+``spec_dropped_zero``  the DROPPED bound given at the iteration   caught    4 s
+                       limit as well
+``spec_shared_output`` memory expected with the first writer's    caught    4 s
+                       bytes
+``spec_cycles``        CYCLES read by the host 250 higher         caught    4 s
+``spec_irq_race``      every completion taken as interrupting     caught    3 s
+``host_regmap``        PERM reset values taken one entry along    caught    4 s
+``host_axil_order``    the read of the last-half case one cycle   caught    1 s
+                       late
+``host_irq_clear``     the CQ_CI sweep stops two offsets short    caught    0.4 s
+                       of the posting
+``host_resume_race``   the halting arrival taken one cycle        caught    6 s
+                       earlier
+``host_ring``          RESULT expected with one more              caught    3 s
+                       half-iteration
+``halt_several``       HALT expected to name the latest halting   caught    4 s
+                       job
+``axi_err_llr``        RESUME written, and 300 cycles waited,     caught    6 s
+                       before the check of held accesses
+``axi_err_sbwr``       the model sets no halt after a             caught    230 s
+                       soft-buffer write error
+``param_errors``       CYCLES of a dispatch error expected as 1   caught    6 s
+``reads_open8``        reads answered in 2 to 6 cycles, and the   passed,   2 s
+                       same with ARREADY high in one cycle in     not shown
+                       ten (3 s)
+====================== ========================================== ========= ========
+
+"Caught" means the test failed on the fault. "Fixed" means the fault passed
+with the fix off and fails with it on. "Open" means the fault passes and the
+fix belongs in ``stn_tb_tests.svh`` or ``stn_tb_feature_tests.svh``, which
+were not edited here. "Not shown" means the fault did not take the test off
+its case, so no weakness was shown either way: the wait for one read burst
+still had four open at the reset, and the fast memory still reached eight
+open reads, because the R channel then limits the reads.
+
+The fixes are these:
+
+* Every test runs through ``stn_tb_host_tests``, which now watches the edge
+  that first samples ``i_rst_n`` high after each reset and fails the test as
+  a test precondition when none of AWVALID, WVALID and ARVALID is high there.
+  The third reset of ``reset_axil`` cuts a waiting read, and the read after
+  it goes out with the host's random delay. That reset is waived by number,
+  with its reason in the code, until the read is presented in the first
+  cycle.
+* ``same_cycle`` of ``stn_tb_spec_tests`` requires AW, W and AR at one edge.
+* ``reset_host`` requires the W of its W-alone case taken before the reset.
+* ``reset_sb_write`` requires the model to give its third job two walks or
+  more.
+* The decode reset of ``reset_phases`` requires the job's last LLR word read
+  before the reset.
+
+These weaknesses are still open:
+
+* ``ring_rules`` does not check that its write and read meet at one edge.
+* ``esd_random`` requires no job with decided stages.
+* ``esd_after_reset`` requires no decision in its job on power-up memory,
+  and does not check that its reset falls in a decode, yet it counts
+  ``reset_during_esd_decode``.
+* ``reset_queue_full`` does not read IRQ_ENABLE and PERM back before its
+  reset, so its reset check does not show that they changed.
+* ``reset_axi`` requires one read burst open at its first reset, where its
+  row asks for two.
+* ``first_cycle_access`` counts ``reset_first_cycle_access`` without
+  checking the cycle. The watch above checks it.
+* No fault was planted that moves the accesses that ``reset_axil`` and
+  ``reset_host`` present in the first reset cycle one cycle earlier, so
+  nothing shows that those tests fail when the accesses miss that cycle.
+
+With the first access after every reset one cycle later, ``reset_phases``
+on seed 1 stopped at the block's own assertion ``a_beat_held`` of
+``stn_stop_packer`` around its reset with decoded-bit write bursts open. A
+first access in the second cycle is legal host behaviour, so this is a case
+for the design, not a fault of the test.
+
 The interface note states an outcome wherever host requests meet. Each of
 these rules has a test that reaches it:
 

@@ -103,6 +103,7 @@ class stn_tb_cover_tests extends stn_tb_feature_tests;
       env.mem.cfg.wr_lat_max = 120;
       list.delete();
       j = write_back_job(round);
+      if (round % 3 == 2) require(j, j.walks >= 2, "a load of two walks or more");
       list.push_back(j);
       for (int i = 0; i < 3; i++) list.push_back(valid_job(env.gen.pick_k(10)));
       env.consumer_paused = 1'b1;

@@ -10,6 +10,7 @@ class stn_tb_reset_tests extends stn_tb_limit_tests;
   int     w_ahead;  // W beats taken ahead of their address
   bit     axil_r_held;  // AXI4-Lite RVALID waiting for RREADY
   bit     axil_b_held;
+  bit     axil_w_alone;  // the W of a write taken without its AW
   longint reset_mem_cycle;  // memory-model cycle of the first cycle out of reset
   int     resets;
 
@@ -91,6 +92,7 @@ class stn_tb_reset_tests extends stn_tb_limit_tests;
     if (w_ahead < 0) w_ahead = 0;
     axil_r_held = r_seen;
     axil_b_held = b_seen;
+    axil_w_alone = w_taken && !aw_taken;
   endfunction
 
   function void cover_snapshot();
@@ -358,6 +360,10 @@ class stn_tb_reset_tests extends stn_tb_limit_tests;
         reset_block(env.range(1, 3), "W presented alone");
       end
     join
+    if (!axil_w_alone) begin
+      stn_tb_report::fail(-1, "test precondition: W taken alone before the reset", "taken",
+                          "not taken");
+    end
     env.host.write(REG_IRQ_ENABLE, 32'h0, write_resp, 4'hF, 0, 6);
     stn_tb_report::check_int(-1, "BRESP of AW alone after a reset with W open", OKAY, write_resp);
     check_registers("a reset with W open");
@@ -593,6 +599,7 @@ class stn_tb_reset_tests extends stn_tb_limit_tests;
   task phase_decode();
     stn_tb_job j = env.gen.make(stn_qpp_table::k_at(env.range(124, 187)));
     longint    deadline;
+    bit [31:0] last_llr;
     j.d.iter_limit = ITER_W'(ITER_MAX);
     j.d.crc_stop = 1'b0;
     j.d.sign_count = '0;
@@ -603,12 +610,15 @@ class stn_tb_reset_tests extends stn_tb_limit_tests;
     quiet_host();
     env.submit(j, 1'b1);
     deadline = env.vif.cycle + 400000;
-    while (!(bursts_cover(STREAM_LLR_RD, 1'b1, j.d.llr_addr + 32'(int'(j.d.e) - 1))
-             && env.mem.reads_open == 0) && env.vif.cycle < deadline) begin
+    last_llr = j.d.llr_addr + 32'(int'(j.d.e) - 1);
+    while (!(bursts_cover(STREAM_LLR_RD, 1'b1, last_llr) && env.mem.reads_open == 0)
+           && env.vif.cycle < deadline) begin
       @(posedge env.vif.i_clk);
     end
     env.cycles(env.range(100, 6000));
     reset_block(env.range(1, 4), "a decode");
+    stn_tb_report::check_int(j.num, "test precondition: last LLR word read before the reset", 1,
+                             bursts_cover(STREAM_LLR_RD, 1'b1, last_llr));
     stn_tb_report::check_int(j.num, "test precondition: no decoded-bit write at the reset", 0,
                              env.mem.count_bursts(1'b0, STREAM_DEC_WR, j.d.out_addr,
                                                   j.d.out_addr + 32'(j.out_bytes()), 0));
