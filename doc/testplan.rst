@@ -1006,6 +1006,11 @@ test                   fault planted in the copy                  result    run 
                        the reset has nothing to clear             open
 ``reset_axil``         the reset assertion of the protocol        caught    5 s
                        checker requires AWREADY high in reset
+``reset_axil``         the write and read meant for the first     passed,   7 s
+                       reset cycle presented one cycle earlier    open
+``reset_host``         the same for the write and read held       caught    237 s
+                       through the reset, which then hang until
+                       the cycle watchdog
 ``esd_conflict``       parity 2 from the same block, no bit       caught    2 s
                        flipped
 ``esd_k40``            every job at T = 200                       caught    1 s
@@ -1052,6 +1057,8 @@ test                   fault planted in the copy                  result    run 
 ``reads_open8``        reads answered in 2 to 6 cycles, and the   passed,   2 s
                        same with ARREADY high in one cycle in     not shown
                        ten (3 s)
+``reads_open8``        one first transmission in each round, a    caught    5 s
+                       single read stream
 ====================== ========================================== ========= ========
 
 "Caught" means the test failed on the fault. "Fixed" means the fault passed
@@ -1091,15 +1098,17 @@ These weaknesses are still open:
   row asks for two.
 * ``first_cycle_access`` counts ``reset_first_cycle_access`` without
   checking the cycle. The watch above checks it.
-* No fault was planted that moves the accesses that ``reset_axil`` and
-  ``reset_host`` present in the first reset cycle one cycle earlier, so
-  nothing shows that those tests fail when the accesses miss that cycle.
+* ``reset_axil`` does not check that its write and read are first
+  presented in the cycle the reset is asserted, so it passes when they come
+  a cycle earlier and may be taken before the reset.
 
 With the first access after every reset one cycle later, ``reset_phases``
 on seed 1 stopped at the block's own assertion ``a_beat_held`` of
-``stn_stop_packer`` around its reset with decoded-bit write bursts open. A
-first access in the second cycle is legal host behaviour, so this is a case
-for the design, not a fault of the test.
+``stn_stop_packer`` at its one-cycle reset with a decoded-bit write burst
+open. A first access in the second cycle is legal host behaviour, so this is
+a case for the design, not a fault of the test. The same assertion stops the
+unplanted ``reset_phases`` on seed 5 at the same phase (seeds 3, 4 and 6
+pass), which is not in the regression list.
 
 The interface note states an outcome wherever host requests meet. Each of
 these rules has a test that reaches it:
