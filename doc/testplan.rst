@@ -956,7 +956,7 @@ decision, the first access after each reset, slot ownership and halt and
 resume first, one fault was planted in a scratch copy of the model, the
 scoreboard or the testbench, and the test ran on seed 1 in that copy. Not
 every claim of a row has a fault. These are deliberate test bugs planted in
-a scratch copy, never in the project. The faults were built into two such
+a scratch copy, never in the project. The faults were built into three such
 copies, each fault behind its own plusarg, and every run enabled exactly one
 of them. A fault that still passed marks a check that cannot fail, and so
 does a test that passed without reaching its case. The fixes below were
