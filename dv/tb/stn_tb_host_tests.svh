@@ -57,11 +57,6 @@ class stn_tb_host_tests extends stn_tb_reset_tests;
   int        reset_ends;  // resets that ended during the test
   int        first_cycle_idle[$];  // of them, those with no AXI4-Lite access in the next cycle
 
-  // The third reset of reset_axil cuts a waiting read, and the read after it goes out with
-  // the host's random delay, so that reset is waived by number until the read moves into the
-  // first cycle
-  string     waived_test = "reset_axil";
-  int        waived_reset = 3;
 
   function new(stn_tb_env env, int jobs, string latency_file);
     super.new(env, jobs, latency_file);
@@ -80,7 +75,7 @@ class stn_tb_host_tests extends stn_tb_reset_tests;
       "host_ring": host_ring();
       default: super.run(name);
     endcase
-    check_first_cycles(name);
+    check_first_cycles();
   endtask
 
   // FIRST CYCLE OUT OF RESET
@@ -104,16 +99,12 @@ class stn_tb_host_tests extends stn_tb_reset_tests;
     end
   endtask
 
-  function void check_first_cycles(string name);
+  function void check_first_cycles();
     if (reset_ends != 0) begin
       $display("RESETS %0d ended, %0d with an AXI4-Lite access in the first cycle after",
                reset_ends, reset_ends - first_cycle_idle.size());
     end
     foreach (first_cycle_idle[i]) begin
-      if (name == waived_test && first_cycle_idle[i] == waived_reset) begin
-        $display("RESET %0d: no access in the first cycle after, waived", first_cycle_idle[i]);
-        continue;
-      end
       stn_tb_report::fail(-1, $sformatf(
                           "test precondition: access in the first cycle after reset %0d",
                           first_cycle_idle[i]), "AWVALID, WVALID or ARVALID", "none");

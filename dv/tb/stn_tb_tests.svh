@@ -271,7 +271,7 @@ class stn_tb_tests;
     env.host.read_expect(REG_PERM_BASE + 12'(4 * 7), 1, 32'h1F, "PERM[7] after reset between AW and W");
     if (env.vif.irq) stn_tb_report::fail(-1, "o_irq", "0", "1");
 
-    // Reset while a read waits for its data
+    // Reset while a read waits for its data, then a read in the first cycle
     fork
       env.host.read(REG_ID, data, resp);
       begin
@@ -279,7 +279,12 @@ class stn_tb_tests;
         env.reset_dut(2);
       end
     join
-    env.host.read_expect(REG_VERSION, BLOCK_VERSION, '1, "VERSION after reset during a read");
+    begin
+      int saved_delay = env.host.max_delay;
+      env.host.max_delay = 0;
+      env.host.read_expect(REG_VERSION, BLOCK_VERSION, '1, "VERSION after reset during a read");
+      env.host.max_delay = saved_delay;
+    end
 
     // A write and a read first presented in the cycle reset is asserted. The reset assertion
     // of the protocol checker fails if either is taken.

@@ -98,9 +98,10 @@ module stn_stop_packer
   a_not_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && emit));
 
+  // The beat register has no reset gate on its valid, so the cycle in reset is left out
   a_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      o_beat_valid && !i_beat_ready
+      i_rst_n && o_beat_valid && !i_beat_ready
   ) || (o_beat_valid && o_beat_data == $past(
       o_beat_data
   )));
