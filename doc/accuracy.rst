@@ -748,10 +748,13 @@ with early state decision off, and "lost" counts the frames that fail only
 with it. No run gained a frame.
 
 Each run of 96 frames took 3.5 to 6.2 minutes on three simulators of a
-shared machine. All of these runs were made on the RTL before the engines
-registered their access strobes and memory ports, and they have not been
-repeated since. The top-level regression checks counters 0 to 9 of every job
-against the model on the current RTL (``make test-top``). The sign-count rule
+shared machine. They were made on the RTL before the engines registered
+their access strobes and memory ports. The four runs at T = 80 on 96 frames
+were repeated on the release RTL (3.8, 4.7, 4.3 and 2.9 minutes on three
+simulators) and gave the same figures in every column. The runs at T = 50 and
+the run of 480 frames below were not repeated. The top-level regression
+checks counters 0 to 9 of every job against the model on the current RTL
+(``make test-top``). The sign-count rule
 at T = 80, which comes closest to the target, was run again on 480 other
 frames in 77 minutes:
 

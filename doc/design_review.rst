@@ -156,9 +156,10 @@ runs.
        T = 50, checked every job against the model and failed its own 15%
        check at T = 80 in each (0.08% with the CRC stop, with or without the
        sign count, 9.30% with the sign count alone, 3.83% without a stop), a
-       listed known issue (accuracy note, section "Energy run"). These
-       ``make energy`` runs were made on the RTL before the engines registered
-       their access strobes and memory ports and were not repeated. ``make
+       listed known issue (accuracy note, section "Energy run"). The runs at
+       T = 80 were repeated on the release RTL with the same figures, and
+       those at T = 50 were made on the RTL before the engines registered
+       their access strobes and memory ports. ``make
        esd-study`` ran every stop mode at the 1% point in the model (accuracy
        note, section "Saving under each stop rule")
    * - DR10

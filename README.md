@@ -177,7 +177,9 @@ takes 7 to 15 minutes, depending on the load of the machine).
 
 The savings count forward-metric and boundary-metric accesses together
 (accuracy note, section "Saving under each stop rule"). The block rows come
-from `make energy` on 96 frames per setting and the model rows from `make
+from `make energy` on 96 frames per setting, at T = 80 on the release RTL
+and at T = 50 on the RTL before the engines registered their access strobes,
+and the model rows from `make
 esd-study` on 1,000 frames. Both run at -4.26 dB with a stop rule and at
 -4.06 dB without one, where the model's frames fail about 2% rather than 1%.
 No stop configuration meets either energy target at a threshold that loses no
