@@ -925,10 +925,7 @@ class stn_tb_error_tests extends stn_tb_host_tests;
       others.delete();
       others.push_back(list[0]);
       others.push_back(list[1]);
-      // The block may hold every job behind a decode job with SB_WRITE until its load ends,
-    // and the interface note allows it, so a failed soft-buffer write first in the ring
-    // runs alone
-    err_judge(x, others, '{x.exp.status}, !first || s != STREAM_SB_WR);
+      err_judge(x, others, '{x.exp.status});
       check_fault_fired(x);
       stn_tb_cover::hit("err_halt_queue_resumed");
     end
