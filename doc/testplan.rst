@@ -54,6 +54,9 @@ file                         contents
 ``stn_tb_stop_tests.svh``    the full sweep queue of ``stn_stop``
                              (``stop_queue_full``), a class of its own that
                              ``stn_tb_tests`` starts
+``stn_tb_cycles_tests.svh``  CYCLES when the read address channel is busy
+                             (``spec_cycles_ar_wait``), a class of its own
+                             that ``stn_tb_tests`` starts
 ``stn_tb_report.svh``        cover-point counts, verdict and case lines
 ``stn_tb_pkg.sv``            package that includes the classes above
 ============================ ==================================================
@@ -507,6 +510,18 @@ test                         finding checks
                                      first AR handshake of the job's input to its
                                      last write response, at most from its first
                                      ARVALID to the CQ_PI read that shows it
+``spec_cycles_ar_wait``      ---     CYCLES of the oldest unposted job exactly,
+                                     from its first ARVALID to the cycle before
+                                     the ``o_irq`` rise of its posting, when its
+                                     first read falls due on a busy read address
+                                     channel: a decode job behind an encode burst
+                                     held by ARREADY low for 1, 5 and 20 cycles
+                                     from that cycle (and a combining job), and an
+                                     encode job behind a combining load with eight
+                                     read bursts open, in two fill orders. The
+                                     cycle in which the request falls due is taken
+                                     from a copy of the job on a free channel,
+                                     whose CYCLES is checked exactly as well
 ``reset_host``               ---     resets against the AXI4-Lite port: a reset
                                      alone held 12 to 20 cycles; the W of a
                                      write taken alone, then after the reset

@@ -11,6 +11,7 @@ package stn_tb_pkg;
   `include "stn_tb_scoreboard.svh"
   `include "stn_tb_env.svh"
   `include "stn_tb_stop_tests.svh"
+  `include "stn_tb_cycles_tests.svh"
   `include "stn_tb_tests.svh"
   `include "stn_tb_feature_tests.svh"
   `include "stn_tb_cover_tests.svh"

@@ -34,6 +34,10 @@ class stn_tb_tests;
         stn_tb_stop_tests stop = new(env, jobs);
         stop.queue_full();
       end
+      "spec_cycles_ar_wait": begin
+        stn_tb_cycles_tests cycles = new(env, jobs);
+        cycles.ar_wait();
+      end
       default: stn_tb_report::fail(-1, "+TEST", "a known test", name);
     endcase
   endtask
