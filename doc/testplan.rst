@@ -521,7 +521,11 @@ test                         finding checks
                                      read bursts open, in two fill orders. The
                                      cycle in which the request falls due is taken
                                      from a copy of the job on a free channel,
-                                     whose CYCLES is checked exactly as well
+                                     whose CYCLES is checked exactly as well. In
+                                     every case run the freed channel went to the
+                                     waiting job before any other stream, so a
+                                     round-robin grant of another stream ahead of
+                                     it is not covered
 ``reset_host``               ---     resets against the AXI4-Lite port: a reset
                                      alone held 12 to 20 cycles; the W of a
                                      write taken alone, then after the reset
