@@ -269,12 +269,19 @@ the accuracy note, and the mutant table in the mutant note.
   `stn_csr` keeps ready out of reset, and a half-iteration ending in
   `stn_stop` with both verdict-queue entries full, which would need a third
   buffer (coverage note).
-- In `err_llr`, `err_sbrd` and `err_sbwr` the round whose failed job is
-  first in the ring, which checks its CYCLES exactly against the `o_irq`
-  rise, runs with no other job in another stage, because a job queued behind
-  a decode job starts only when that job's load has ended. The six other
-  rounds of each test keep that company. `err_encwr` never makes the exact
-  CYCLES check, only the bound against the completion read.
+- In `err_sbwr` the round whose failed job is first in the ring, which
+  checks its CYCLES exactly against the `o_irq` rise, runs with no other job
+  in another stage. Its failed job must have SB_WRITE, and the block starts
+  no job behind such a job before its load has ended, which the interface
+  note allows. The same round of the other `err_*` tests but `err_decwr`
+  runs beside another job.
+- CYCLES of a job whose first read falls due while the read address channel
+  is busy (another stream's burst not yet accepted, or eight read bursts
+  open) is larger than the interface note's E - R by the cycles its first
+  ARVALID waited, 2 to 390 cycles in `spec_cycles_ar_wait`, which fails on
+  seeds 1 and 2 as a listed known issue. The block counts from the cycle the
+  read falls due, which equals R only on a free channel. The throughput
+  figures above are measured at the ports and are not affected.
 - The second entry of the CRC sweep queue of `stn_stop` is never valid
   inside `stn_top`. A half-iteration starts no earlier than the end of the
   one before it and spends W + min(W, 32) + 12 cycles in the engines, while
