@@ -273,8 +273,8 @@ the accuracy note, and the mutant table in the mutant note.
   checks its CYCLES exactly against the `o_irq` rise, runs with no other job
   in another stage. Its failed job must have SB_WRITE, and the block starts
   no job behind such a job before its load has ended, which the interface
-  note allows. The same round of the other `err_*` tests but `err_decwr`
-  runs beside another job.
+  note allows. `err_llr`, `err_sbrd`, `err_encrd` and `err_encwr` run that
+  round beside another job.
 - CYCLES of a job whose first read falls due while the read address channel
   is busy (another stream's burst not yet accepted, or eight read bursts
   open) is larger than the interface note's E - R by the cycles its first
