@@ -211,7 +211,11 @@ coded positions stay below KPI, that no buffer sees a read and a write in one
 cycle, that the one-lane QPP never flags a collision, that the walk stays
 below Ncb and inside its column, that a beat is pushed only into a FIFO with
 room, that no more than E bits are taken, and that the walk and the packer
-are idle once the job ends. ``stn_sched_encode`` asserts that it takes only
+are idle once the job ends. A read or write command stays valid with the
+same address and length until it is accepted (``a_rd_cmd_held``,
+``a_wr_cmd_held``), and a write beat stays valid with the same data until it
+is taken or the write stream's done pulse ends the command
+(``a_wr_data_held``). ``stn_sched_encode`` asserts that it takes only
 encode jobs, reports only the three encoder statuses, keeps the clock open
 while the encoder is busy, and holds its report until it is taken.
 

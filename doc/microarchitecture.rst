@@ -277,3 +277,17 @@ sign-stability rule ends.
 
 The ``i_test_mode`` input of ``stn_top`` drives the test enable of every
 ``stn_clkgate``, so scan sees every clock open. It is tied low in function.
+
+The assertions at the end of ``stn_top`` check the gate enables and the ports:
+
+* the four engine enables are equal (``a_engines_lockstep``),
+* the engine enables are high in every cycle that starts, aborts or feeds the
+  engines (``a_engines_clocked``),
+* the rate-recovery enable is high with the start pulse, the done pulse and
+  busy of ``stn_ratedm`` (``a_load_clocked``),
+* the encoder enable is high with the start pulse, the done pulse and busy of
+  ``stn_enc`` (``a_encode_clocked``),
+* every enable is high while ``i_rst_n`` is low, so each gated unit sees its
+  reset (``a_gates_open_in_reset``),
+* while ``i_rst_n`` is low, no AXI4-Lite READY or VALID output, no AXI4 VALID
+  or READY output and ``o_irq`` is high (``a_ports_quiet_in_reset``).

@@ -148,6 +148,10 @@ tiled from SG13G2 SRAM macros, in depth and in width.
 * ``A_DLY`` and ``B_DLY`` are tied to 1 and the BIST inputs to 0. Two-port
   macros write through port A and read through port B, also the 64-word
   macros, whose two ports can both read and write.
+* The tiles carry no assertions of their own. A tile is elaborated only
+  under ``SYNTHESIS``, where no assertion is compiled. Its enables are the
+  wrapper's, gated by the row, and its address cannot leave the power-of-two
+  depth of its macro, so the wrapper assertions already state its rules.
 
 The sizes 1536 x 12, 768 x 10, 96 x 80, 64 x 80 (with and without
 ``BIT_MASK``) and 32 x 10 are elaborated by ``make elab-prim``, which also
@@ -226,6 +230,19 @@ The gate passes the clock edges of every cycle in which ``i_en`` or
 latch that is transparent while the clock is low, followed by an AND gate, so
 an enable change while the clock is high reaches ``o_clk`` only in the next
 cycle.
+
+The assertions at the end of the wrapper check that:
+
+* ``o_clk`` rises only at a rising edge of ``i_clk`` (``a_rise_with_clock``),
+* ``o_clk`` is low at the end of every low phase of ``i_clk``
+  (``a_low_before_rise``),
+* ``o_clk`` rises only when ``i_en`` or ``i_test_en`` was high just before the
+  edge (``a_rise_when_enabled``).
+
+A pulse that starts and ends inside one low phase, and a pulse cut short in
+the high phase, are not seen by them. ``tb_stn_clkgate`` checks ``o_clk`` in
+both phases. A check on the falling edges of ``o_clk`` is left out because
+the gated clock falls at time zero, when it leaves its initial value.
 
 Under ``SYNTHESIS`` the wrapper instantiates ``sg13g2_lgcp_1``. That cell has
 the ports ``GATE``, ``CLK`` and ``GCLK`` and no test pin, so the wrapper ORs

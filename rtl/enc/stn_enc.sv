@@ -502,6 +502,29 @@ module stn_enc
   a_stream_commands_quiet_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ENC_IDLE |-> !o_rd_cmd_valid && !o_wr_cmd_valid);
+
+  a_rd_cmd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_cmd_valid && !i_rd_cmd_ready |=> o_rd_cmd_valid && $stable(
+      o_rd_cmd_addr
+  ) && $stable(
+      o_rd_cmd_bytes
+  ));
+
+  a_wr_cmd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_cmd_valid && !i_wr_cmd_ready |=> o_wr_cmd_valid && $stable(
+      o_wr_cmd_addr
+  ) && $stable(
+      o_wr_cmd_bytes
+  ));
+
+  // A beat is held until taken, unless the command ends in the next cycle
+  a_wr_data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_valid && !i_wr_ready && !i_wr_done |=> i_wr_done || (o_wr_valid && $stable(
+      o_wr_data
+  )));
 `endif
 
 endmodule

@@ -30,4 +30,17 @@ module stn_clkgate (
   assign o_clk = i_clk & gate_latched;
 `endif
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The gated clock rises only at a rising clock edge and is low when the low phase ends
+  a_rise_with_clock :
+  assert property (@(posedge o_clk) !i_clk);
+
+  a_low_before_rise :
+  assert property (@(posedge i_clk) !o_clk);
+
+  a_rise_when_enabled :
+  assert property (@(posedge o_clk) i_en || i_test_en);
+`endif
+
 endmodule

@@ -759,4 +759,35 @@ module stn_top
       .i_acc               (acc)
   );
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Reset holds every handshake output of both ports low, and the interrupt
+  a_ports_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |->
+      !(o_axil_awready || o_axil_wready || o_axil_arready || o_axil_bvalid || o_axil_rvalid) &&
+      !(o_axi_awvalid || o_axi_wvalid || o_axi_arvalid || o_axi_bready || o_axi_rready) &&
+      !o_irq);
+
+  // Every gated unit sees the clock edges of its reset
+  a_gates_open_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |->
+      ratedm_clk_en && enc_clk_en && (siso_clk_en == '1));
+
+  a_engines_lockstep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (siso_clk_en == '0) || (siso_clk_en == '1));
+
+  a_engines_clocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      siso_start || siso_abort || siso_in_valid |-> siso_clk_en == '1);
+
+  a_load_clocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_start || load_busy || load_done |-> ratedm_clk_en);
+
+  a_encode_clocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      enc_start || enc_busy || enc_done |-> enc_clk_en);
+`endif
+
 endmodule
