@@ -62,8 +62,19 @@ class stn_tb_feature_tests extends stn_tb_tests;
     return -1;
   endfunction
 
+  // Some read burst of the stream covers the byte
+  function bit read_covers(int id, bit [31:0] addr);
+    foreach (env.mem.ar_log[i]) begin
+      if (env.mem.ar_log[i].id == id && addr >= env.mem.ar_log[i].addr
+          && addr < env.mem.ar_log[i].addr + 32'(8 * env.mem.ar_log[i].beats))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // EARLY STATE DECISION
   task esd_random();
+    int decided_jobs = 0;
     env.gen.esd_pct = 50;
     env.gen.random_pair_pct = 20;
     env.mem.cfg.aw_ready_pct = env.range(40, 100);
@@ -75,8 +86,12 @@ class stn_tb_feature_tests extends stn_tb_tests;
       if (j.d.esd_en && env.gen.chance(60)) j.d.esd_threshold = 8'(env.range(10, 80));
       if (j.d.esd_en && env.gen.chance(50)) j.d.esd_start = ITER_W'(env.range(1, 3));
       env.prepare(j);
+      if (stn_tb_expect::decided_stages(j) > 0) decided_jobs++;
       env.submit(j, env.gen.chance(50));
     end
+    $display("ESD %0d of %0d jobs with decided stages", decided_jobs, jobs);
+    if (decided_jobs == 0) stn_tb_report::fail(-1, "test precondition: decided stages", "in some job",
+                                               "in none");
     finish_jobs(3000000);
   endtask
 
@@ -293,26 +308,46 @@ class stn_tb_feature_tests extends stn_tb_tests;
   // the middle of an ESD decode
   task esd_after_reset();
     stn_tb_job list[$];
-    stn_tb_job j = env.gen.make(env.gen.pick_k(20));
-    set_esd(j, env.range(10, 60), 1);
-    j.d.sign_count = SIGN_W'(1);
-    j.what = "ESD job on power-up memory";
-    env.prepare(j);
+    stn_tb_job j;
+    bit [31:0] last_llr;
+    longint    deadline;
+    bit        read_in;
+    bit        written;
+
+    // A job that decides stages, drawn again on the rare one that decides none
+    for (int t = 0; t < 8; t++) begin
+      j = env.gen.make(env.gen.pick_k(20));
+      set_esd(j, env.range(10, 60), 1);
+      j.d.sign_count = SIGN_W'(1);
+      j.what = "ESD job on power-up memory";
+      env.prepare(j);
+      if (stn_tb_expect::decided_stages(j) > 0) break;
+    end
+    require(j, stn_tb_expect::decided_stages(j) > 0, "stages decided on power-up memory");
     env.submit(j, 1'b1);
     env.drain(1000000);
 
+    // Reset once the first job of a pair is read in and decoding
     list.delete();
     esd_pair(list, K_MAX);
     env.consumer_paused = 1'b1;
     env.submit(list[0], 1'b1);
-    while (env.mem.count_bursts(1'b1, STREAM_LLR_RD, list[0].d.llr_addr,
-                                list[0].d.llr_addr + 32'(list[0].d.e), 0) < 40
-           && env.vif.cycle < 2000000) begin
+    last_llr = list[0].d.llr_addr + 32'(int'(list[0].d.e) - 1);
+    deadline = env.vif.cycle + 2000000;
+    while (!(read_covers(STREAM_LLR_RD, last_llr) && env.mem.reads_open == 0)
+           && env.vif.cycle < deadline) begin
       env.cycles(16);
     end
-    env.cycles(env.range(4000, 12000));
+    env.cycles(env.range(2000, 12000));
+    env.mem.reset_reads_open = 0;
     env.reset_dut(env.range(1, 4));
-    stn_tb_cover::hit("reset_during_esd_decode");
+    read_in = read_covers(STREAM_LLR_RD, last_llr) && env.mem.reset_reads_open == 0;
+    written = env.mem.count_bursts(1'b0, STREAM_DEC_WR, list[0].d.out_addr,
+                                   list[0].d.out_addr + 32'(list[0].out_bytes()), 0) != 0;
+    require(list[0], read_in, "last LLR word read before the reset");
+    require(list[0], !written, "no decoded-bit write before the reset");
+    if (read_in && !written) stn_tb_cover::hit("reset_during_esd_decode");
+
     env.consumer_paused = 1'b0;
     list[1].what = "ESD job after a reset in an ESD decode";
     env.submit(list[1], 1'b1, 1'b1);

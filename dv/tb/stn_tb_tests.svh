@@ -206,6 +206,11 @@ class stn_tb_tests;
     custom.reverse();
     for (int i = 0; i < 32; i++) env.host.write_ok(REG_PERM_BASE + 12'(4 * i), 32'(custom[i]));
     env.perm = custom;
+    env.host.read_expect(REG_IRQ_ENABLE, 1, 32'h1, "IRQ_ENABLE before the reset");
+    for (int i = 0; i < 32; i++) begin
+      env.host.read_expect(REG_PERM_BASE + 12'(4 * i), 32'(custom[i]), 32'h1F,
+                           $sformatf("PERM[%0d] before the reset", i));
+    end
 
     list.push_back(env.gen.make(K_MAX));
     list[0].d.iter_limit = ITER_W'(ITER_MAX);
@@ -723,12 +728,21 @@ class stn_tb_tests;
     // Write served first when both are pending
     for (int value = 1; value >= 0; value--) begin
       int saved = env.host.max_delay;
+      bit together;
       env.host.max_delay = 0;
       fork
         env.host.write(REG_IRQ_ENABLE, 32'(value), resp, 4'hF, 0, 0);
         env.host.read(REG_IRQ_ENABLE, data, resp);
+        begin
+          @(posedge env.vif.i_clk);
+          together = env.vif.awvalid && env.vif.wvalid && env.vif.arvalid;
+        end
       join
       env.host.max_delay = saved;
+      if (!together) begin
+        stn_tb_report::fail(-1, {"test precondition: AW, W and AR at one edge, ",
+                                 "IRQ_ENABLE read beside a write"}, "presented", "not together");
+      end
       stn_tb_report::check_int(-1, "IRQ_ENABLE read beside a write", value, data[0]);
     end
     env.irq_enabled = 1'b0;
@@ -1032,7 +1046,7 @@ class stn_tb_tests;
     env.drain(1500000);
   endtask
 
-  task reset_with_open(bit reads, string what);
+  task reset_with_open(bit reads, int reads_wanted, string what);
     stn_tb_job list[$];
     longint    deadline;
     for (int i = 0; i < 6; i++) begin
@@ -1050,8 +1064,15 @@ class stn_tb_tests;
     env.mem.reset_reads_open = 0;
     env.mem.reset_writes_open = 0;
     env.reset_dut(env.range(1, 4));
+    $display("RESET %s: %0d read and %0d write bursts open", what, env.mem.reset_reads_open,
+             env.mem.reset_writes_open);
     stn_tb_report::check_int(-1, {"open at ", what}, 1, reads ? env.mem.reset_reads_open > 0
                              : env.mem.reset_writes_open > 0);
+    if (reads && env.mem.reset_reads_open < reads_wanted) begin
+      stn_tb_report::fail(-1, {"test precondition: read bursts open at ", what},
+                          $sformatf("at least %0d", reads_wanted),
+                          $sformatf("%0d", env.mem.reset_reads_open));
+    end
     stn_tb_cover::hit(reads ? "reset_reads_open" : "reset_writes_open");
     submit_after_reset(what);
   endtask
@@ -1060,12 +1081,12 @@ class stn_tb_tests;
     env.mem.cfg.rd_lat_min = 40;
     env.mem.cfg.rd_lat_max = 120;
     env.mem.cfg.r_valid_pct = 30;
-    reset_with_open(1'b1, "a reset with read bursts open");
+    reset_with_open(1'b1, 2, "a reset with read bursts open");
     env.mem.cfg = new();
     env.mem.cfg.set_write_backpressure();
-    reset_with_open(1'b0, "a reset with a write burst open");
+    reset_with_open(1'b0, 0, "a reset with a write burst open");
     env.mem.cfg = new();
-    reset_with_open(env.gen.chance(50), "a reset under ordinary traffic");
+    reset_with_open(env.gen.chance(50), 1, "a reset under ordinary traffic");
     finish_jobs(100000);
   endtask
 
