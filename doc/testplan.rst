@@ -1104,10 +1104,13 @@ copies, each fault behind its own plusarg, and every run enabled exactly one
 of them. A fault that still passed marks a check that cannot fail, and so
 does a test that passed without reaching its case. The fixes below were
 built into the same copies behind one more plusarg, so each such fault was
-run with the fix off and then on. The run times are the simulator's CPU
-seconds of the run that gave the result (``dv/tb/run_list.sh`` plusargs, one
-or two runs at a time on a machine running layout jobs and other builds,
-wall times 2 to 245 seconds).
+run with the fix off and then on. The fixes in ``stn_tb_tests.svh`` and
+``stn_tb_feature_tests.svh`` came later and were run in two more scratch
+copies, one with the test code before the fix and one with it, each holding
+the same faults behind their own plusargs. The run times are the simulator's
+CPU seconds of the run that gave the result, and for a fixed fault the run
+with the fix (``dv/tb/run_list.sh`` plusargs, one to four runs at a time on
+a machine running other builds, wall times 2 to 245 seconds).
 
 ====================== ========================================== ========= ========
 test                   fault planted in the copy                  result    run time
@@ -1135,8 +1138,8 @@ test                   fault planted in the copy                  result    run 
                        after the write beside it                  fixed
 ``spec_irq_race``      the same                                   passed,   4 s
                                                                   fixed
-``ring_rules``         the same                                   passed,   10 s
-                                                                  open
+``ring_rules``         the same                                   passed,   9 s
+                                                                  fixed
 ``reset_host``         the W of the W-alone case never presented  passed,   6 s
                                                                   fixed
 ``reset_sb_write``     the third job loads in one walk            passed,   9 s
@@ -1145,8 +1148,11 @@ test                   fault planted in the copy                  result    run 
                        the RING_PI write, before any LLR read     fixed
 ``reset_axi``          the wait for two read bursts open stops    passed,   5 s
                        at one                                     not shown
-``reset_queue_full``   the reversed PERM table never written, so  passed,   6 s
-                       the reset has nothing to clear             open
+``reset_axi``          the wait for two read bursts open ends     passed,   6 s
+                       once the count has fallen back to one, so  fixed
+                       one is open at the first reset
+``reset_queue_full``   the reversed PERM table never written, so  passed,   7 s
+                       the reset has nothing to clear             fixed
 ``reset_axil``         the reset assertion of the protocol        caught    5 s
                        checker requires AWREADY high in reset
 ``reset_axil``         the write and read meant for the first     passed,   7 s
@@ -1163,14 +1169,14 @@ test                   fault planted in the copy                  result    run 
                        CRC24A
 ``esd_crc_fail``       start iteration 2 instead of 1             caught    1 s
 ``esd_random``         no job with early state decision           passed,   3 s
-                                                                  open
+                                                                  fixed
 ``esd_random``         ``DECIDED_RD`` expected one higher where   caught    4 s
                        it is not zero, and the same in
                        ``esd_back_to_back`` (4 s)
-``esd_after_reset``    the reset placed after the first LLR       passed,   4 s
-                       burst, in the load instead of the decode   open
-``esd_after_reset``    the job on power-up memory at T = 200,     passed,   6 s
-                       deciding nothing                           open
+``esd_after_reset``    the reset placed after the first LLR       passed,   5 s
+                       burst, in the load instead of the decode   fixed
+``esd_after_reset``    the job on power-up memory at T = 200,     passed,   4 s
+                       deciding nothing                           fixed
 ``spec_slot_owner``    the slot one past the one CQ_CI has just   caught    8 s
                        passed written as free
 ``spec_perm_busy``     the model keeps the old table after PERM   caught    4 s
@@ -1205,12 +1211,12 @@ test                   fault planted in the copy                  result    run 
 ====================== ========================================== ========= ========
 
 "Caught" means the test failed on the fault. "Fixed" means the fault passed
-with the fix off and fails with it on. "Open" means the fault passes and the
-fix belongs in ``stn_tb_tests.svh`` or ``stn_tb_feature_tests.svh``, which
-were not edited here. "Not shown" means the fault did not take the test off
-its case, so no weakness was shown either way: the wait for one read burst
-still had four open at the reset, and the fast memory still reached eight
-open reads, because the R channel then limits the reads.
+with the fix off and fails with it on. "Open" means the fault still passes
+and its fix in ``stn_tb_tests.svh`` is not made yet. "Not shown" means the
+fault did not take the test off its case, so no weakness was shown either
+way: the wait for one read burst still had four open at the reset, and the
+fast memory still reached eight open reads, because the R channel then
+limits the reads.
 
 The fixes are these:
 
@@ -1227,18 +1233,33 @@ The fixes are these:
   more.
 * The decode reset of ``reset_phases`` requires the job's last LLR word read
   before the reset.
+* ``reset_axi`` requires two read bursts or more open at its first reset, as
+  the memory model records them, and one at a reset under ordinary traffic
+  that waits for reads. Its log gives the counts (4 and 3 at the first reset
+  on seeds 1 and 2).
+* ``reset_queue_full`` reads IRQ_ENABLE and every PERM entry back before its
+  reset.
+* ``ring_rules`` requires AW, W and AR at one edge for each write and read it
+  presents together, as ``same_cycle`` of ``stn_tb_spec_tests`` does.
+* ``esd_random`` requires some job with decided stages in the model's trace,
+  as a test precondition. Its log gives the count (7 and 2 of 16 jobs on
+  seeds 1 and 2).
+* ``esd_after_reset`` draws its job on power-up memory again, up to eight
+  times, until the model decides stages in it, and fails as a test
+  precondition when none does. Its reset waits for the last LLR word of the
+  K = 6,144 job to be read, with no read open, and comes 2,000 to 12,000
+  cycles later. The test then requires, from the memory model's records,
+  that word read with no read burst open at the reset and no decoded-bit
+  write of the job, and counts ``reset_during_esd_decode`` only then.
+
+With these fixes the five tests passed unplanted on seeds 1 and 2, with the
+job counts of the regression list (``reset_axi`` 6 s on both seeds,
+``reset_queue_full`` 6 and 8 s, ``ring_rules`` 8 and 10 s, ``esd_random`` 4
+and 5 s, ``esd_after_reset`` 5 and 3 s). ``ring_rules`` and
+``esd_after_reset`` are in the regression list on seed 1 only.
 
 These weaknesses are still open:
 
-* ``ring_rules`` does not check that its write and read meet at one edge.
-* ``esd_random`` requires no job with decided stages.
-* ``esd_after_reset`` requires no decision in its job on power-up memory,
-  and does not check that its reset falls in a decode, yet it counts
-  ``reset_during_esd_decode``.
-* ``reset_queue_full`` does not read IRQ_ENABLE and PERM back before its
-  reset, so its reset check does not show that they changed.
-* ``reset_axi`` requires one read burst open at its first reset, where its
-  row asks for two.
 * ``first_cycle_access`` counts ``reset_first_cycle_access`` without
   checking the cycle. The watch above checks it.
 * ``reset_axil`` does not check that its write and read are first
