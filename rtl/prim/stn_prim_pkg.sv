@@ -101,7 +101,8 @@ package stn_prim_pkg;
       area = tiled_area(SRAM_2P_SHAPES[i], depth, width);
       tiles = longint'(tile_count(depth, SRAM_2P_SHAPES[i].depth)) *
           tile_count(width, SRAM_2P_SHAPES[i].width);
-      if ((SRAM_2P_SHAPES[i].bit_mask || !bit_mask) && area * 100 <= smallest * AREA_LIMIT_PERCENT &&
+      if ((SRAM_2P_SHAPES[i].bit_mask || !bit_mask) &&
+          area * 100 <= smallest * AREA_LIMIT_PERCENT &&
           (best_tiles == 0 || tiles < best_tiles)) begin
         best = SRAM_2P_SHAPES[i];
         best_tiles = tiles;

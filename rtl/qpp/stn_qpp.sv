@@ -13,20 +13,20 @@ module stn_qpp
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
-    // Setup
+    // SETUP
     input  logic                               i_setup,
     input  logic [     K_W-1:0]                i_k,
     input  logic [ QPP_F_W-1:0]                i_f1,
     input  logic [ QPP_F_W-1:0]                i_f2,
     output logic                               o_setup_done,
-    // Forward lanes
+    // FORWARD LANES
     input  logic                               i_interleave,
     input  logic                               i_fwd_start,
     input  logic                               i_fwd_step,
     output logic [ROW_BITS-1:0]                o_fwd_row,
     output logic [ROW_BITS-1:0]                o_fwd_row_nat,
     output logic [   LANES-1:0][BANK_BITS-1:0] o_fwd_bank,
-    // Backward lanes
+    // BACKWARD LANES
     input  logic                               i_bwd_start,
     input  logic                               i_bwd_step,
     output logic [ROW_BITS-1:0]                o_bwd_row,

@@ -180,7 +180,8 @@ module stn_ratedm_sbread
   end
 
   // A word is free once every position in it is read or skipped
-  assign words_pushed = write_pos_r[POSITION_W-1:WORD_OFFSET_W] + (POSITION_W - WORD_OFFSET_W)'(push);
+  assign words_pushed = write_pos_r[POSITION_W-1:WORD_OFFSET_W] +
+      (POSITION_W - WORD_OFFSET_W)'(push);
   assign words_read = read_pos_nxt[POSITION_W-1:WORD_OFFSET_W];
   assign occupancy_nxt = (words_pushed > words_read) ? OCCUPANCY_W'(words_pushed - words_read) : '0;
 

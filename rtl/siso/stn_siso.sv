@@ -8,7 +8,7 @@ module stn_siso
 ) (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
-    // per job
+    // PER JOB
     input  dec_mode_e                                i_mode,
     input  logic        [     SCALE_W-1:0]           i_scale,
     input  logic        [       SEG_W-1:0]           i_seg_len,
@@ -16,7 +16,7 @@ module stn_siso
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [ TAIL_VALUES-1:0][CH_W-1:0] i_tail,
     /* verilator lint_on UNUSEDSIGNAL */
-    // per half-iteration
+    // PER HALF-ITERATION
     input  logic                                     i_start,
     input  logic                                     i_dec,
     input  logic                                     i_first_job,
@@ -25,13 +25,13 @@ module stn_siso
     input  logic                                     i_esd_decide,
     input  logic                                     i_esd_read,
     input  logic                                     i_abort,
-    // stages
+    // STAGES
     input  logic                                     i_in_valid,
     input  siso_in_t                                 i_in,
     output logic                                     o_out_valid,
     output siso_out_t                                o_out,
     output logic                                     o_done,
-    // segment exchange
+    // SEGMENT EXCHANGE
     output logic                                     o_seg_alpha_valid,
     output metric_vec_t                              o_seg_alpha,
     output logic                                     o_seg_beta_valid,
@@ -43,7 +43,7 @@ module stn_siso
     input  logic                                     i_seg_beta_valid,   // from engine t + 1
     input  metric_vec_t                              i_seg_beta,
     /* verilator lint_on UNUSEDSIGNAL */
-    // access strobes, one per wrapper enable
+    // ACCESS STROBES, one per wrapper enable
     output logic                                     o_acc_metric_rd,
     output logic                                     o_acc_metric_wr,
     output logic                                     o_acc_decided_rd,

@@ -102,7 +102,8 @@ module stn_stop_crc
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_len_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start || (i_len <= CRC_LEN_W'(CRC_MAX)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_start || (i_len <= CRC_LEN_W'(CRC_MAX)));
 
   a_chunk_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
