@@ -45,6 +45,7 @@ module stn_enc
   localparam int unsigned GEOM_STEPS = 3;
   localparam int unsigned NCB_COLS_MIN = 4;  // ceil(Ncb / 8R) for Ncb = KPI
   localparam int unsigned NCB_COLS_MAX = 12;  // for Ncb = KW
+  localparam int unsigned NCB_COLS_W = $clog2(NCB_COLS_MAX + 1);
   localparam int unsigned START_COL_W = 7;  // k0 / R, at most 74
 
   typedef enum logic [2:0] {
@@ -89,22 +90,22 @@ module stn_enc
   // GEOMETRY
   enc_geom_t geom_r;
   logic [POS_W-1:0] kpi_r;
-  logic [3:0] ncb_cols_r;  // ceil(Ncb / 8R)
+  logic [NCB_COLS_W-1:0] ncb_cols_r;  // ceil(Ncb / 8R)
   logic [START_COL_W-1:0] start_col_r;  // k0 / R
   logic [CB_W-1:0] start_pos_r;  // k0
   logic [K_W:0] padded;
   logic [POS_W-1:0] null_count;  // ND + F
-  logic [3:0] ncb_cols;
+  logic [NCB_COLS_W-1:0] ncb_cols;
   logic [START_COL_W-1:0] start_col;
 
-  assign padded = (K_W + 1)'(job_r.k) + (K_W + 1)'(4 + SUBBLOCK_COLS - 1);
+  assign padded = (K_W + 1)'(job_r.k) + (K_W + 1)'(TAIL_BITS + SUBBLOCK_COLS - 1);
   assign null_count = POS_W'(geom_r.dummies) + job_r.f;
 
   always_comb begin
-    ncb_cols = 4'(NCB_COLS_MAX);
+    ncb_cols = NCB_COLS_W'(NCB_COLS_MAX);
     for (int unsigned cols = NCB_COLS_MAX; cols >= NCB_COLS_MIN; cols--) begin
       if ((CB_W + 4)'(geom_r.rows) * (CB_W + 4)'(8 * cols) >= (CB_W + 4)'(job_r.ncb)) begin
-        ncb_cols = 4'(cols);
+        ncb_cols = NCB_COLS_W'(cols);
       end
     end
   end
@@ -263,12 +264,14 @@ module stn_enc
   end
 
   assign o_rd_cmd_valid = rd_cmd_valid_r && i_rst_n;
-  assign o_rd_cmd_addr  = job_r.in_addr;
-  assign o_rd_cmd_bytes = (DMA_BYTES_W'(job_r.k) - DMA_BYTES_W'(job_r.f) + DMA_BYTES_W'(7)) >> 3;
-  assign o_first_fetch  = o_rd_cmd_valid && i_rd_cmd_ready;
+  assign o_rd_cmd_addr = job_r.in_addr;
+  assign o_rd_cmd_bytes =
+      (DMA_BYTES_W'(job_r.k) - DMA_BYTES_W'(job_r.f) + DMA_BYTES_W'(BYTE_BITS - 1)) >> BYTE_SHIFT;
+  assign o_first_fetch = o_rd_cmd_valid && i_rd_cmd_ready;
   assign o_wr_cmd_valid = wr_cmd_valid_r && i_rst_n;
-  assign o_wr_cmd_addr  = job_r.out_addr;
-  assign o_wr_cmd_bytes = DMA_BYTES_W'(((E_W + 1)'(job_r.e) + (E_W + 1)'(7)) >> 3);
+  assign o_wr_cmd_addr = job_r.out_addr;
+  assign o_wr_cmd_bytes =
+      DMA_BYTES_W'(((E_W + 1)'(job_r.e) + (E_W + 1)'(BYTE_BITS - 1)) >> BYTE_SHIFT);
 
   // INFORMATION-BIT BUFFER
   // Every buffer access is held off in reset, when the control registers may still be random

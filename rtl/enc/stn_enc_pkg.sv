@@ -30,15 +30,15 @@ package stn_enc_pkg;
 
   // Parameters of one encode job
   typedef struct packed {
-    logic [31:0]        out_addr;
-    logic [31:0]        in_addr;
-    logic [CB_W-1:0]    ncb;
-    logic [CB_W-1:0]    e;
-    logic [QPP_F_W-1:0] f2;
-    logic [QPP_F_W-1:0] f1;
-    logic [K_W-1:0]     f;
-    logic [K_W-1:0]     k;
-    logic [1:0]         rv;
+    logic [AXI_ADDR_W-1:0] out_addr;
+    logic [AXI_ADDR_W-1:0] in_addr;
+    logic [CB_W-1:0]       ncb;
+    logic [CB_W-1:0]       e;
+    logic [QPP_F_W-1:0]    f2;
+    logic [QPP_F_W-1:0]    f1;
+    logic [K_W-1:0]        f;
+    logic [K_W-1:0]        k;
+    logic [RV_W-1:0]       rv;
   } enc_job_t;
 
   // Sub-block geometry of a job

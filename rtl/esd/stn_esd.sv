@@ -8,7 +8,7 @@ module stn_esd
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_flush,
-    // per half-iteration
+    // PER HALF-ITERATION
     input  logic                            i_start,
     input  logic                            i_dec,
     input  logic        [        SEG_W-1:0] i_seg_len,
@@ -16,7 +16,7 @@ module stn_esd
     input  logic                            i_decide,
     input  logic                            i_read,
     input  logic                            i_origin,
-    // forward stream
+    // FORWARD STREAM
     input  logic                            i_fwd_valid,
     input  metric_vec_t                     i_fwd_alpha,
     output logic                            o_fwd_write,
@@ -24,20 +24,23 @@ module stn_esd
     output logic                            o_fwd_decided,
     output logic                            o_fwd_accept,
     output logic        [      STATE_W-1:0] o_fwd_state,
-    // stage record
+    // STAGE RECORD
     input  logic        [RECORD_ADDR_W-1:0] i_bwd_addr,
     output logic                            o_bwd_decided,
     output logic        [      STATE_W-1:0] o_bwd_state,
     input  logic        [RECORD_ADDR_W-1:0] i_bit_addr,
     output logic                            o_bit_valid,
     output logic                            o_bit,
-    // access strobes
+    // ACCESS STROBES
     output logic                            o_acc_decided_rd,
     output logic                            o_acc_decided_wr
 );
 
   localparam int unsigned SLOTS = 4;  // words held ahead of and behind the stream
-  localparam int unsigned WORD_IDX_W = SEG_W - 2;
+  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
+  localparam int unsigned ENTRY_W = $bits(dstate_t);
+  localparam int unsigned ENTRY_IDX_W = $clog2(DSTATE_PER_WORD);  // stage within a word
+  localparam int unsigned WORD_IDX_W = SEG_W - ENTRY_IDX_W;
   localparam int unsigned MET_SUM_W = MET_W + 1;
   localparam logic [MET_W-1:0] FLOOR = MET_W'(MET_FLOOR);
   localparam int unsigned LEAD_STAGES = 7;  // word i is read at stage 4i - 7
@@ -109,7 +112,7 @@ module stn_esd
   logic stream_last;
 
   assign last_stage  = seg_len_r - 1'b1;
-  assign word_count  = WORD_IDX_W'((seg_len_r + SEG_W'(DSTATE_PER_WORD - 1)) >> 2);
+  assign word_count  = WORD_IDX_W'((seg_len_r + SEG_W'(DSTATE_PER_WORD - 1)) >> ENTRY_IDX_W);
   assign stream_last = i_fwd_valid && (stage_r == last_stage);
 
   always_ff @(posedge i_clk) begin
@@ -135,14 +138,15 @@ module stn_esd
   logic ram_rd;
   logic [WORD_IDX_W-1:0] rd_word;
   logic capture_r;
-  logic [1:0] capture_slot_r;
+  logic [SLOT_IDX_W-1:0] capture_slot_r;
 
   logic rd_due;
   logic rd_used;
   logic capture_used_r;
 
-  assign ahead_word = WORD_IDX_W'((stage_r + SEG_W'(LEAD_STAGES)) >> 2);
-  assign stream_rd = i_fwd_valid && (stage_r[1:0] == 2'd1) && (ahead_word < word_count);
+  assign ahead_word = WORD_IDX_W'((stage_r + SEG_W'(LEAD_STAGES)) >> ENTRY_IDX_W);
+  assign stream_rd = i_fwd_valid && (stage_r[ENTRY_IDX_W-1:0] == ENTRY_IDX_W'(1)) &&
+      (ahead_word < word_count);
   assign rd_due = i_rst_n && read_r && (early_rd_r[0] || early_rd_r[1] || stream_rd);
   assign rd_word = early_rd_r[0] ? '0 : early_rd_r[1] ? WORD_IDX_W'(1) : ahead_word;
   assign ram_rd = rd_due && rd_used;
@@ -159,7 +163,7 @@ module stn_esd
 
   always_ff @(posedge i_clk) begin
     if (rd_due) begin
-      capture_slot_r <= rd_word[1:0];
+      capture_slot_r <= rd_word[SLOT_IDX_W-1:0];
       capture_used_r <= rd_used;
     end
   end
@@ -181,7 +185,7 @@ module stn_esd
                                         input logic valid_read,
                                         input logic [SLOTS-1:0][DSTATE_WORD_W-1:0] slots);
     dstate_t entry;
-    entry = slots[m[3:2]][4*m[1:0]+:4];
+    entry = slots[m[ENTRY_IDX_W+:SLOT_IDX_W]][ENTRY_W*m[ENTRY_IDX_W-1:0]+:ENTRY_W];
     if (!valid_read || m[SEG_W+1] || (m[SEG_W:0] >= {1'b0, length})) begin
       entry = '0;
     end
@@ -214,12 +218,24 @@ module stn_esd
 
   always_comb begin
     possible_old = '1;
-    if (old_minus2.decided) possible_old &= forward_two(old_minus2.state[2]);
-    if (old_minus1.decided) possible_old &= forward_one(old_minus1.state);
-    if (old_plus1.decided) possible_old &= backward_one(old_plus1.state[1:0]);
-    if (old_plus2.decided) possible_old &= backward_two(old_plus2.state[0]);
-    if (origin_minus2) possible_old &= forward_two(1'b0);
-    if (origin_minus1) possible_old &= forward_one('0);
+    if (old_minus2.decided) begin
+      possible_old &= forward_two(old_minus2.state[2]);
+    end
+    if (old_minus1.decided) begin
+      possible_old &= forward_one(old_minus1.state);
+    end
+    if (old_plus1.decided) begin
+      possible_old &= backward_one(old_plus1.state[1:0]);
+    end
+    if (old_plus2.decided) begin
+      possible_old &= backward_two(old_plus2.state[0]);
+    end
+    if (origin_minus2) begin
+      possible_old &= forward_two(1'b0);
+    end
+    if (origin_minus1) begin
+      possible_old &= forward_one('0);
+    end
   end
 
   // CANDIDATE
@@ -257,8 +273,12 @@ module stn_esd
 
   always_comb begin
     possible = possible_old;
-    if (new1_valid_r) possible &= forward_one(new1_state_r);
-    if (new2_valid_r) possible &= forward_two(new2_r1_r);
+    if (new1_valid_r) begin
+      possible &= forward_one(new1_state_r);
+    end
+    if (new2_valid_r) begin
+      possible &= forward_two(new2_r1_r);
+    end
   end
 
   assign accept = i_fwd_valid && decide_r && (stage_r >= SEG_W'(2)) && !old_here.decided &&
@@ -366,15 +386,16 @@ module stn_esd
   logic [DSTATE_ADDR_W-1:0] wr_addr_r;
   logic [DSTATE_WORD_W-1:0] wr_data_r;
 
-  assign wr_word = WORD_IDX_W'(stage_r >> 2);
+  assign wr_word = WORD_IDX_W'(stage_r >> ENTRY_IDX_W);
 
   always_comb begin
-    word_now = (stage_r[1:0] == 2'd0) ? '0 : word_acc_r;
-    word_now[4*stage_r[1:0]+:4] = decided ? {1'b1, decided_state} : 4'b0000;
-    gained_now = ((stage_r[1:0] != 2'd0) && gained_r) || accept;
+    word_now = (stage_r[ENTRY_IDX_W-1:0] == '0) ? '0 : word_acc_r;
+    word_now[ENTRY_W*stage_r[ENTRY_IDX_W-1:0]+:ENTRY_W] = decided ? {1'b1, decided_state} : '0;
+    gained_now = ((stage_r[ENTRY_IDX_W-1:0] != '0) && gained_r) || accept;
   end
 
-  assign word_end   = i_fwd_valid && ((stage_r[1:0] == 2'd3) || (stage_r == last_stage));
+  assign word_end = i_fwd_valid &&
+      ((stage_r[ENTRY_IDX_W-1:0] == ENTRY_IDX_W'(DSTATE_PER_WORD - 1)) || (stage_r == last_stage));
   assign word_write = word_end && decide_r && gained_now;
 
   always_ff @(posedge i_clk) begin

@@ -4,7 +4,7 @@ module stn_llrmem
 (
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
-    // Load from rate recovery
+    // LOAD FROM RATE RECOVERY
     input  logic                                     i_load_set,
     input  logic       [      LANES-1:0]             i_ld1_valid,
     input  llr_field_e [      LANES-1:0]             i_ld1_field,
@@ -14,9 +14,9 @@ module stn_llrmem
     input  logic       [      LANES-1:0][ ROW_W-1:0] i_ld2_row,
     input  logic       [      LANES-1:0][  CH_W-1:0] i_ld2_value,
     input  logic                                     i_tail_valid,
-    input  logic       [            3:0]             i_tail_index,
+    input  logic       [ TAIL_IDX_W-1:0]             i_tail_index,
     input  logic       [       CH_W-1:0]             i_tail_value,
-    // Decode reads
+    // DECODE READS
     input  logic                                     i_dec_set,
     input  logic                                     i_rd_valid,
     input  logic                                     i_rd_interleave,
@@ -26,16 +26,16 @@ module stn_llrmem
     input  logic                                     i_rd_extrinsic,
     output logic                                     o_rd_valid,
     output siso_in_t   [      LANES-1:0]             o_rd_data,
-    // Extrinsic writes
+    // EXTRINSIC WRITES
     input  logic                                     i_wr_valid,
     input  logic       [      ROW_W-1:0]             i_wr_row,
     input  logic       [      LANES-1:0][BANK_W-1:0] i_wr_bank,
     input  extr_word_t [      LANES-1:0]             i_wr_data,
     output logic                                     o_wr_idle,
     output logic                                     o_hold_overflow,
-    // Tail values of the decode set
+    // TAIL VALUES OF THE DECODE SET
     output logic       [TAIL_VALUES-1:0][  CH_W-1:0] o_tail,
-    // Wrapper enables for the access counters
+    // WRAPPER ENABLES, for the access counters
     output logic       [    2*LANES-1:0]             o_acc_llr_rd,
     output logic       [    2*LANES-1:0]             o_acc_llr_wr,
     output logic       [    2*LANES-1:0]             o_acc_extr_rd,

@@ -15,7 +15,9 @@ package stn_pkg;
   localparam int unsigned WIN_IDX_W = 6;
   localparam int unsigned STATES = 8;
   localparam int unsigned STATE_W = 3;
-  localparam int unsigned TAIL_VALUES = 12;
+  localparam int unsigned TAIL_BITS = 4;  // tail positions of each stream, D = K + 4
+  localparam int unsigned TAIL_VALUES = 3 * TAIL_BITS;
+  localparam int unsigned TAIL_IDX_W = $clog2(TAIL_VALUES);
   localparam int unsigned QPP_F_W = 10;  // f1 and f2
 
   // FIXED-POINT WIDTHS
@@ -36,6 +38,7 @@ package stn_pkg;
   localparam int unsigned KW_MAX = 3 * KPI_MAX;  // 18,528
   localparam int unsigned CB_W = 15;  // E, Ncb and circular-buffer positions
   localparam int unsigned PERM_W = 5;
+  localparam int unsigned RV_W = 2;  // redundancy version
 
   // CRC AND STOPPING
   localparam int unsigned CRC_MAX = 24;
@@ -43,6 +46,7 @@ package stn_pkg;
   localparam int unsigned ITER_W = 4;  // iteration limit 1..8
   localparam int unsigned ITER_MAX = 8;
   localparam int unsigned HALF_W = 5;  // half-iterations 0..16
+  localparam int unsigned HD_BUFFERS = 2;  // hard-decision buffers
   localparam int unsigned SIGN_W = 4;
 
   // RING AND REGISTERS
@@ -53,6 +57,9 @@ package stn_pkg;
   localparam int unsigned CMPL_WORDS = 16;
   localparam int unsigned AXIL_ADDR_W = 12;
   localparam int unsigned AXIL_DATA_W = 32;
+  localparam int unsigned AXIL_STRB_W = AXIL_DATA_W / 8;
+  localparam int unsigned TAG_W = 32;  // job tag, returned in the completion
+  localparam int unsigned CYCLE_W = 32;  // cycle stamps and job cycle counts
   localparam logic [31:0] BLOCK_ID = 32'h5354_4E44;  // "STND"
   localparam logic [31:0] BLOCK_VERSION = 32'h0000_0009;
 
@@ -65,6 +72,8 @@ package stn_pkg;
   localparam int unsigned BURST_BEATS_MAX = 16;
   localparam int unsigned READS_OUTSTANDING = 8;
   localparam int unsigned DMA_BYTES_W = 16;  // bytes of one stream command
+  localparam int unsigned BYTE_BITS = 8;
+  localparam int unsigned BYTE_SHIFT = $clog2(BYTE_BITS);
 
   // REGISTER OFFSETS
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
@@ -192,11 +201,11 @@ package stn_pkg;
 
   // PARSED DESCRIPTOR
   typedef struct packed {
-    logic [31:0]             tag;
-    logic [31:0]             out_addr;
-    logic [31:0]             sb_out_addr;
-    logic [31:0]             sb_in_addr;
-    logic [31:0]             llr_addr;
+    logic [TAG_W-1:0]        tag;
+    logic [AXI_ADDR_W-1:0]   out_addr;
+    logic [AXI_ADDR_W-1:0]   sb_out_addr;
+    logic [AXI_ADDR_W-1:0]   sb_in_addr;
+    logic [AXI_ADDR_W-1:0]   llr_addr;
     logic [ITER_W-1:0]       esd_start;
     logic [ESD_THRESH_W-1:0] esd_threshold;
     logic [CRC_MAX-1:0]      crc_poly;
@@ -206,7 +215,7 @@ package stn_pkg;
     logic [QPP_F_W-1:0]      f1;
     logic [K_W-1:0]          f;
     logic [K_W-1:0]          k;
-    logic [1:0]              rv;
+    logic [RV_W-1:0]         rv;
     logic [CRC_LEN_W-1:0]    crc_len;
     logic [SCALE_W-1:0]      ext_scale;
     logic [SIGN_W-1:0]       sign_count;
@@ -223,8 +232,8 @@ package stn_pkg;
   // JOB REPORT FROM THE PIPELINE TO THE COMPLETION QUEUE
   typedef struct packed {
     logic [ACC_COUNTERS-1:0][ACC_W-1:0] access;
-    logic [31:0]                                cycles;
-    logic [31:0]                                tag;
+    logic [CYCLE_W-1:0]                         cycles;
+    logic [TAG_W-1:0]                           tag;
     logic [HALF_W-1:0]                          half_iters;
     logic                                       halt;        // dispatch halts after this job
     logic                                       sb_invalid;

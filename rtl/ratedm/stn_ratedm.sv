@@ -71,6 +71,7 @@ module stn_ratedm
 
   localparam int unsigned THRESHOLD_W = K_W + 1;
   localparam int unsigned STEP_COUNT_W = 4;  // ceil(Ncb / 8R) is at most 12
+  localparam int unsigned STEP_SHIFT = 3;  // k0 steps of 8R
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -176,7 +177,7 @@ module stn_ratedm
   logic [LANE_COUNT_W-1:0] stored_consume_count;
   logic [RING_PTR_W-1:0] stored_gather_ptr;
   llr_t [GROUP_LANES-1:0] stored_bytes;
-  logic [1:0] buf_free;
+  logic [COL_BUFFERS-1:0] buf_free;
   logic claim;
   logic claim_buffer;
   logic claim_parity;
@@ -195,9 +196,10 @@ module stn_ratedm
 
   // JOB GEOMETRY
   // R = ceil((K + 4) / 32), and the thresholds ND + b W and ND + K split into row and column
-  assign rows = ROWS_W'(((K_W + 1)'(k_r) + (K_W + 1)'(35)) >> 5);
-  assign kpi = {rows[ROWS_W-1:0], 5'b00000};
-  assign dummies = COL_OFFSET_W'(kpi - k_r - K_W'(4));
+  assign rows = ROWS_W'(((K_W + 1)'(k_r) + (K_W + 1)'(TAIL_BITS + SUBBLOCK_COLS - 1)) >>
+      COL_OFFSET_W);
+  assign kpi = {rows[ROWS_W-1:0], COL_OFFSET_W'(0)};
+  assign dummies = COL_OFFSET_W'(kpi - k_r - K_W'(TAIL_BITS));
   assign threshold[0] = THRESHOLD_W'(dummies);
   assign threshold[1] = THRESHOLD_W'(dummies) + THRESHOLD_W'(k_r >> 2);
   assign threshold[2] = THRESHOLD_W'(dummies) + THRESHOLD_W'(k_r >> 1);
@@ -316,7 +318,7 @@ module stn_ratedm
     if (state_r == ST_GEOM) begin
       rows_r      <= rows;
       job_geom_r  <= job_geom;
-      k0_step_r   <= CB_W'({rows, 3'b000});
+      k0_step_r   <= CB_W'({rows, STEP_SHIFT'(0)});
       k0_r        <= CB_W'({rows, 1'b0});
       start_col_r <= WALK_COL_W'(2);
     end
@@ -331,7 +333,7 @@ module stn_ratedm
     if (!i_rst_n) begin
       k0_sum_r <= '0;
     end else if (state_r == ST_GEOM) begin
-      k0_sum_r <= CB_W'({rows, 3'b000});
+      k0_sum_r <= CB_W'({rows, STEP_SHIFT'(0)});
     end else if ((state_r == ST_K0) && (k0_sum_r < ncb_r)) begin
       k0_sum_r <= k0_sum_r + k0_step_r;
     end

@@ -7,9 +7,9 @@ module stn_ratedm_colbuf
     input logic i_rst_n,
 
     // JOB
-    input  logic       i_clear,
-    output logic [1:0] o_buf_free,
-    output logic       o_idle,
+    input  logic                   i_clear,
+    output logic [COL_BUFFERS-1:0] o_buf_free,
+    output logic                   o_idle,
 
     // FILL SIDE
     input logic                                      i_claim,
@@ -52,14 +52,14 @@ module stn_ratedm_colbuf
     logic [LANES-1:0][COL_OFFSET_W-1:0] offset_b;
   } column_desc_t;
 
-  buf_state_e [1:0] state_r;
-  column_desc_t [1:0] desc_r;
-  logic [1:0][CB_SLOT_W-1:0] longest_r;
-  logic [1:0][CB_SLOT_W-1:0] longest_nxt;
+  buf_state_e [COL_BUFFERS-1:0] state_r;
+  column_desc_t [COL_BUFFERS-1:0] desc_r;
+  logic [COL_BUFFERS-1:0][CB_SLOT_W-1:0] longest_r;
+  logic [COL_BUFFERS-1:0][CB_SLOT_W-1:0] longest_nxt;
   column_desc_t claim_desc;
 
-  logic [1:0] reclaimed_r;  // claimed again while its last slots drain
-  logic [1:0] free_soon;
+  logic [COL_BUFFERS-1:0] reclaimed_r;  // claimed again while its last slots drain
+  logic [COL_BUFFERS-1:0] free_soon;
   logic drain_buffer_r;
   logic [CB_SLOT_W-1:0] slot_r;
   column_desc_t drain_desc_r;

@@ -5,11 +5,10 @@ package stn_ratedm_pkg;
 
   // SUB-BLOCK GEOMETRY
   localparam int unsigned ROWS_W = 8;  // sub-block rows, up to 193
-  localparam int unsigned COL_OFFSET_W = 5;  // position within a 32-wide row
+  localparam int unsigned COL_OFFSET_W = $clog2(SUBBLOCK_COLS);  // position within a row
   localparam int unsigned THRESHOLDS = 5;  // starts of banks 0 to 3 and of the tail
   localparam int unsigned WALK_COLUMNS = 2 * SUBBLOCK_COLS;  // 32 systematic, then 32 parity
   localparam int unsigned WALK_COL_W = 6;
-  localparam int unsigned TAIL_IDX_W = 4;
   localparam int unsigned TAIL_OFFSET_W = 2;
 
   // WALK GROUPS
@@ -25,7 +24,8 @@ package stn_ratedm_pkg;
   localparam int unsigned SUBBANKS = 4;
   localparam int unsigned CB_SETS = 2;  // parity-1 and parity-2, both halves for systematic
   localparam int unsigned CB_RAMS = CB_SETS * SUBBANKS;
-  localparam int unsigned CB_DEPTH = 2 * SLOTS_MAX;  // two column buffers
+  localparam int unsigned COL_BUFFERS = 2;
+  localparam int unsigned CB_DEPTH = COL_BUFFERS * SLOTS_MAX;
   localparam int unsigned CB_ADDR_W = $clog2(CB_DEPTH);
   localparam int unsigned CB_RAM_IDX_W = $clog2(CB_RAMS);
 

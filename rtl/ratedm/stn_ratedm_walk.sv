@@ -48,17 +48,17 @@ module stn_ratedm_walk
     output logic                    o_sb_end,
 
     // COLUMN BUFFERS
-    input  logic         [        1:0]                i_buf_free,
-    output logic                                      o_claim,
-    output logic                                      o_claim_buffer,
-    output logic                                      o_claim_parity,
-    output stream_geom_t                              o_claim_a,
-    output stream_geom_t                              o_claim_b,
-    output logic         [CB_RAMS-1:0]                o_cb_wr,
-    output logic         [CB_RAMS-1:0][CB_ADDR_W-1:0] o_cb_addr,
-    output llr_t         [CB_RAMS-1:0]                o_cb_data,
-    output logic                                      o_filled,
-    output logic                                      o_filled_buffer,
+    input  logic         [COL_BUFFERS-1:0]                i_buf_free,
+    output logic                                          o_claim,
+    output logic                                          o_claim_buffer,
+    output logic                                          o_claim_parity,
+    output stream_geom_t                                  o_claim_a,
+    output stream_geom_t                                  o_claim_b,
+    output logic         [    CB_RAMS-1:0]                o_cb_wr,
+    output logic         [    CB_RAMS-1:0][CB_ADDR_W-1:0] o_cb_addr,
+    output llr_t         [    CB_RAMS-1:0]                o_cb_data,
+    output logic                                          o_filled,
+    output logic                                          o_filled_buffer,
 
     // TAIL VALUES, port 0 for streams 0 and 1, port 1 for stream 2
     output logic [1:0]                 o_tail_wr,

@@ -30,6 +30,7 @@ module stn_sched_dispatch
 
   localparam int unsigned SUM_W = CB_W + 1;  // E plus the null count
   localparam int unsigned ADDR_LSB_W = 3;  // buffers are 8-byte aligned
+  localparam int unsigned SCALE_MAX = 16;  // extrinsic scale of 16/16
 
   typedef enum logic [2:0] {
     DISP_IDLE,
@@ -67,7 +68,7 @@ module stn_sched_dispatch
 
   // GEOMETRY
   assign kpi = kpi_of(desc_r.k);
-  assign dummies = kpi - (K_W + 1)'(desc_r.k) - (K_W + 1)'(4);
+  assign dummies = kpi - (K_W + 1)'(desc_r.k) - (K_W + 1)'(TAIL_BITS);
 
   always_ff @(posedge i_clk) begin
     if (state_r == DISP_GEOMETRY) begin
@@ -122,14 +123,15 @@ module stn_sched_dispatch
     if (desc_r.crc_len > CRC_LEN_W'(CRC_MAX)) begin
       param_ok = 1'b0;
     end
-    if (desc_r.ext_scale == '0 || desc_r.ext_scale > SCALE_W'(16)) begin
+    if (desc_r.ext_scale == '0 || desc_r.ext_scale > SCALE_W'(SCALE_MAX)) begin
       param_ok = 1'b0;
     end
     if (desc_r.ncb < kpi_r || desc_r.ncb > kw_r) begin
       param_ok = 1'b0;
     end
     // Only a job that writes its soft buffer can repeat the walk, because it reads back SB_OUT
-    if (desc_r.e == '0 || (!desc_r.sb_write && SUM_W'(desc_r.e) + nulls_r > SUM_W'(desc_r.ncb))) begin
+    if (desc_r.e == '0 ||
+        (!desc_r.sb_write && SUM_W'(desc_r.e) + nulls_r > SUM_W'(desc_r.ncb))) begin
       param_ok = 1'b0;
     end
     if (desc_r.llr_addr[ADDR_LSB_W-1:0] != '0 || desc_r.out_addr[ADDR_LSB_W-1:0] != '0) begin
