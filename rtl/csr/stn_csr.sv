@@ -540,7 +540,7 @@ module stn_csr
           desc_nxt.sign_count = ring_ram_rdata[CTRL_SIGN_LSB+:SIGN_W];
           desc_nxt.ext_scale  = ring_ram_rdata[CTRL_SCALE_LSB+:SCALE_W];
           desc_nxt.crc_len    = ring_ram_rdata[CTRL_CRC_LEN_LSB+:CRC_LEN_W];
-          desc_nxt.rv         = ring_ram_rdata[CTRL_RV_LSB+:RV_W];
+          desc_nxt.rv         = ring_ram_rdata[CTRL_RV_LSB+:2];
         end
         WORD_SEL_W'(DESC_SIZE): begin
           desc_nxt.k = ring_ram_rdata[K_W-1:0];

@@ -27,6 +27,8 @@ package stn_enc_pkg;
   localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_POS + 1);
   localparam int unsigned E_W = CB_W;
   localparam int unsigned OUT_FIFO_DEPTH = 8;
+  localparam int unsigned BYTE_BITS = 8;
+  localparam int unsigned BYTE_SHIFT = $clog2(BYTE_BITS);  // bits to bytes
 
   // Parameters of one encode job
   typedef struct packed {

@@ -46,7 +46,6 @@ package stn_pkg;
   localparam int unsigned ITER_W = 4;  // iteration limit 1..8
   localparam int unsigned ITER_MAX = 8;
   localparam int unsigned HALF_W = 5;  // half-iterations 0..16
-  localparam int unsigned HD_BUFFERS = 2;  // hard-decision buffers
   localparam int unsigned SIGN_W = 4;
 
   // RING AND REGISTERS
@@ -57,7 +56,6 @@ package stn_pkg;
   localparam int unsigned CMPL_WORDS = 16;
   localparam int unsigned AXIL_ADDR_W = 12;
   localparam int unsigned AXIL_DATA_W = 32;
-  localparam int unsigned AXIL_STRB_W = AXIL_DATA_W / 8;
   localparam int unsigned TAG_W = 32;  // job tag, returned in the completion
   localparam int unsigned CYCLE_W = 32;  // cycle stamps and job cycle counts
   localparam logic [31:0] BLOCK_ID = 32'h5354_4E44;  // "STND"
@@ -72,8 +70,6 @@ package stn_pkg;
   localparam int unsigned BURST_BEATS_MAX = 16;
   localparam int unsigned READS_OUTSTANDING = 8;
   localparam int unsigned DMA_BYTES_W = 16;  // bytes of one stream command
-  localparam int unsigned BYTE_BITS = 8;
-  localparam int unsigned BYTE_SHIFT = $clog2(BYTE_BITS);
 
   // REGISTER OFFSETS
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;

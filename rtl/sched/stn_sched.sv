@@ -96,7 +96,7 @@ module stn_sched
     output logic         [     LANES-1:0][BANK_W-1:0] o_stop_hd_bank,
     output logic         [     LANES-1:0]             o_stop_hd_bit,
     output logic         [     LANES-1:0]             o_stop_hd_changed,
-    input  logic         [HD_BUFFERS-1:0]             i_stop_buf_free,
+    input  logic         [           1:0]             i_stop_buf_free,
     output logic                                      o_stop_alloc,
     output logic                                      o_stop_alloc_buf,
     output logic                                      o_stop_abort_done,
@@ -149,7 +149,7 @@ module stn_sched
   localparam int unsigned SOURCE_ENCODE = 3;
 
   // CYCLE COUNT
-  logic [CYCLE_W-1:0] now_r;
+  logic [31:0] now_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -389,7 +389,7 @@ module stn_sched
   // One report a cycle, held in a register, the lowest source first
   logic report_valid_r;
   report_t report_r;
-  logic [CYCLE_W-1:0] cycles_r;
+  logic [31:0] cycles_r;
   logic report_load;
   logic [SOURCES-1:0] grant;
 
@@ -503,7 +503,7 @@ module stn_sched
 
   // Each report carries the tag, interrupt bit and kind of the job taken for its slot, and
   // only the newest job may halt dispatch
-  logic [RING_SLOTS-1:0][TAG_W-1:0] taken_tag_r;
+  logic [RING_SLOTS-1:0][31:0] taken_tag_r;
   logic [RING_SLOTS-1:0] taken_irq_r;
   logic [RING_SLOTS-1:0] taken_encode_r;
   logic [SLOT_W-1:0] newest_slot_r;

@@ -30,7 +30,6 @@ module stn_sched_dispatch
 
   localparam int unsigned SUM_W = CB_W + 1;  // E plus the null count
   localparam int unsigned ADDR_LSB_W = 3;  // buffers are 8-byte aligned
-  localparam int unsigned SCALE_MAX = 16;  // extrinsic scale of 16/16
 
   typedef enum logic [2:0] {
     DISP_IDLE,
@@ -68,7 +67,7 @@ module stn_sched_dispatch
 
   // GEOMETRY
   assign kpi = kpi_of(desc_r.k);
-  assign dummies = kpi - (K_W + 1)'(desc_r.k) - (K_W + 1)'(TAIL_BITS);
+  assign dummies = kpi - (K_W + 1)'(desc_r.k) - (K_W + 1)'(4);
 
   always_ff @(posedge i_clk) begin
     if (state_r == DISP_GEOMETRY) begin
@@ -123,7 +122,7 @@ module stn_sched_dispatch
     if (desc_r.crc_len > CRC_LEN_W'(CRC_MAX)) begin
       param_ok = 1'b0;
     end
-    if (desc_r.ext_scale == '0 || desc_r.ext_scale > SCALE_W'(SCALE_MAX)) begin
+    if (desc_r.ext_scale == '0 || desc_r.ext_scale > SCALE_W'(16)) begin
       param_ok = 1'b0;
     end
     if (desc_r.ncb < kpi_r || desc_r.ncb > kw_r) begin

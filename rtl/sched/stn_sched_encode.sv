@@ -41,7 +41,7 @@ module stn_sched_encode
   logic start_r;
   logic clk_en_r;
   logic fetched_r;
-  logic [CYCLE_W-1:0] stamp_r;
+  logic [31:0] stamp_r;
   status_e status_r;
   job_info_t info;
   logic take;

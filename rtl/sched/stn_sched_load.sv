@@ -43,8 +43,6 @@ module stn_sched_load
     output logic o_halt_risk  // the job may still end with a halting report
 );
 
-  localparam int unsigned MARGIN_SHIFT = 4;  // margin steps of 1/16
-
   typedef enum logic [2:0] {
     LOAD_EMPTY,
     LOAD_WAIT,
@@ -67,7 +65,7 @@ module stn_sched_load
   logic start_r;
   logic clk_en_r;
   logic fetched_r;
-  logic [CYCLE_W-1:0] stamp_r;
+  logic [31:0] stamp_r;
   status_e status_r;
   job_info_t info;
   logic take;
@@ -143,7 +141,7 @@ module stn_sched_load
     margin = '0;
     for (int unsigned bit_index = 0; bit_index < MARGIN_W; bit_index++) begin
       if (margin_r[bit_index]) begin
-        margin = margin + (base_r >> (MARGIN_SHIFT - bit_index));
+        margin = margin + (base_r >> (4 - bit_index));
       end
     end
   end
@@ -154,7 +152,7 @@ module stn_sched_load
     end else if (i_done && i_status == STATUS_OK) begin
       if (run_cycles_r > estimate_r) begin
         margin_r <= (margin_r == '1) ? margin_r : margin_r + 1'b1;
-      end else if (run_cycles_r + (base_r >> MARGIN_SHIFT) < estimate_r) begin
+      end else if (run_cycles_r + (base_r >> 4) < estimate_r) begin
         margin_r <= (margin_r == '0) ? margin_r : margin_r - 1'b1;
       end
     end

@@ -40,6 +40,8 @@ module stn_sched_output
     output report_t o_report
 );
 
+  localparam int unsigned BYTE_SHIFT = 3;
+
   typedef enum logic [1:0] {
     OUT_IDLE,
     OUT_RUN,
@@ -136,7 +138,7 @@ module stn_sched_output
 
   assign o_dec_cmd_valid = cmd_pending_r;
   assign o_dec_cmd_addr = job_r.out_addr;
-  assign o_dec_cmd_bytes = (DMA_BYTES_W'(bits) + DMA_BYTES_W'(BYTE_BITS - 1)) >> BYTE_SHIFT;
+  assign o_dec_cmd_bytes = (DMA_BYTES_W'(bits) + DMA_BYTES_W'(7)) >> BYTE_SHIFT;
   assign o_dec_valid = forward && i_stop_out_valid;
   assign o_dec_data = i_stop_out_data;
 

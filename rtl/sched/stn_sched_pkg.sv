@@ -13,11 +13,11 @@ package stn_sched_pkg;
 
   // What the report of a job needs from every stage it passes
   typedef struct packed {
-    logic [SLOT_W-1:0]  slot;
-    logic [TAG_W-1:0]   tag;
-    logic               irq;
-    logic               fetched;  // the first LLR read request was issued
-    logic [CYCLE_W-1:0] start;    // cycle stamp of that request
+    logic [SLOT_W-1:0] slot;
+    logic [31:0]       tag;
+    logic              irq;
+    logic              fetched;  // the first LLR read request was issued
+    logic [31:0]       start;    // cycle stamp of that request
   } job_info_t;
 
   // Decoder parameters of a loaded job
@@ -36,20 +36,20 @@ package stn_sched_pkg;
     logic                    esd_en;
     logic [ITER_W-1:0]       esd_start;
     logic [ESD_THRESH_W-1:0] esd_threshold;
-    logic [AXI_ADDR_W-1:0]   out_addr;
+    logic [31:0]             out_addr;
   } dec_job_t;
 
   // A decoded job on its way to the output stage
   typedef struct packed {
-    logic [K_W-1:0]        k;
-    logic [K_W-1:0]        f;
-    logic [AXI_ADDR_W-1:0] out_addr;
-    status_e               status;
-    logic                  has_buf;     // an output buffer is owned and must be read out
-    logic                  hd_buf;
-    stop_reason_e          stop;
-    crc_result_e           crc;
-    logic [HALF_W-1:0]     half_iters;
+    logic [K_W-1:0]    k;
+    logic [K_W-1:0]    f;
+    logic [31:0]       out_addr;
+    status_e           status;
+    logic              has_buf;     // an output buffer is owned and must be read out
+    logic              hd_buf;
+    stop_reason_e      stop;
+    crc_result_e       crc;
+    logic [HALF_W-1:0] half_iters;
   } out_job_t;
 
   // A finished job waiting for its slot in the completion queue
@@ -83,7 +83,7 @@ package stn_sched_pkg;
   // Positions of the sub-block interleaver, 32 ceil((K + 4) / 32)
   function automatic logic [K_W:0] kpi_of(input logic [K_W-1:0] k);
     logic [K_W:0] padded;
-    padded = (K_W + 1)'(k) + (K_W + 1)'(TAIL_BITS + SUBBLOCK_COLS - 1);
+    padded = (K_W + 1)'(k) + (K_W + 1)'(4 + SUBBLOCK_COLS - 1);
     return padded & ~(K_W + 1)'(SUBBLOCK_COLS - 1);
   endfunction
 

@@ -14,7 +14,7 @@ module stn_top
     input  logic                   i_axil_wvalid,
     output logic                   o_axil_wready,
     input  logic [AXIL_DATA_W-1:0] i_axil_wdata,
-    input  logic [AXIL_STRB_W-1:0] i_axil_wstrb,
+    input  logic [            3:0] i_axil_wstrb,
     output logic                   o_axil_bvalid,
     input  logic                   i_axil_bready,
     output logic [            1:0] o_axil_bresp,
@@ -297,7 +297,7 @@ module stn_top
   logic [LANES-1:0][ROW_W-1:0] ld2_row;
   logic [LANES-1:0][CH_W-1:0] ld2_value;
   logic tail_valid;
-  logic [TAIL_IDX_W-1:0] tail_index;
+  logic [3:0] tail_index;
   logic [CH_W-1:0] tail_value;
 
   stn_ratedm u_ratedm (
@@ -563,7 +563,7 @@ module stn_top
   logic [LANES-1:0][BANK_W-1:0] stop_hd_bank;
   logic [LANES-1:0] stop_hd_bit;
   logic [LANES-1:0] stop_hd_changed;
-  logic [HD_BUFFERS-1:0] stop_buf_free;
+  logic [1:0] stop_buf_free;
   logic stop_alloc;
   logic stop_alloc_buf;
   logic stop_abort_done;
