@@ -756,7 +756,8 @@ module stn_csr
   end
 
   a_slot_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (dispatched_r | reported_r) == unposted_mask);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (dispatched_r | reported_r) == unposted_mask);
 
   a_report_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

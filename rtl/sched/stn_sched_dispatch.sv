@@ -129,7 +129,8 @@ module stn_sched_dispatch
       param_ok = 1'b0;
     end
     // Only a job that writes its soft buffer can repeat the walk, because it reads back SB_OUT
-    if (desc_r.e == '0 || (!desc_r.sb_write && SUM_W'(desc_r.e) + nulls_r > SUM_W'(desc_r.ncb))) begin
+    if (desc_r.e == '0 ||
+        (!desc_r.sb_write && SUM_W'(desc_r.e) + nulls_r > SUM_W'(desc_r.ncb))) begin
       param_ok = 1'b0;
     end
     if (desc_r.llr_addr[ADDR_LSB_W-1:0] != '0 || desc_r.out_addr[ADDR_LSB_W-1:0] != '0) begin
