@@ -898,6 +898,41 @@ Layouts run at most three at a time with eight threads in all, at ``nice -n
 5``, on an 8-core machine with 24 GB that the simulations and proofs of the
 other checks share, so the wall times are long.
 
+RTL changes after the layouts
+-----------------------------
+
+After the layouts had run, the RTL changed in two ways. Assertions and cover
+statements were added at the ends of ``stn_top``, ``stn_enc``,
+``stn_stop``, ``stn_stop_packer`` and ``stn_clkgate``, inside ``ifndef
+SYNTHESIS``, and each file preprocessed with ``SYNTHESIS`` defined is
+unchanged. Fixed literal widths and counts in the bodies of ``stn_ratedm``,
+``stn_esd``, ``stn_enc``, ``stn_llrmem`` and the packages were replaced by
+named constants of the same values. We proved each changed unit equivalent
+to its laid-out RTL with Yosys (``read_slang -DSYNTHESIS``, ``proc``,
+``flatten``, memories mapped to flip-flops, macros cut, then ``equiv_make``,
+``equiv_simple``, ``equiv_induct -seq 2`` and ``equiv_status -assert``).
+The proof scripts are not part of the repository.
+
+=============== =========================== ========
+unit            equivalent cells            run time
+=============== =========================== ========
+``stn_llrmem``  11,655 of 11,655            126 s
+``stn_esd``     7,534 of 7,534              131 s
+``stn_enc``     8,074 of 8,074              65 s
+``stn_ratedm``  24,553 of 24,553            1,439 s
+=============== =========================== ========
+
+The package change of the address and tag fields also reaches ``stn_dma``,
+``stn_stop``, ``stn_csr``, ``stn_sched`` and ``stn_qpp``. For these, the
+netlists written without attributes before and after the change are
+identical text, which is a comparison and not a proof. The same edits in the
+bodies of ``stn_csr``, ``stn_sched`` and ``stn_top`` were not kept, because
+their proofs did not finish (``stn_csr`` stopped in ``equiv_induct`` after
+24 minutes, ``stn_sched`` in ``equiv_simple`` after 32). Two lines that rows
+of the mutant table mutate (M33 in ``stn_esd`` and M36 in ``stn_enc``) keep
+their literals, so that the rows still find their old text. The remaining
+changes are comments and line wraps.
+
 Netlist tests
 -------------
 

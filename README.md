@@ -30,11 +30,15 @@ units (`stn_esd` is laid out inside `stn_siso`) pass `make pnr UNIT=<unit>`
 on the release RTL, with every net routed, no router violation, no negative
 setup or hold slack at the slow and fast corners, and no slew or capacitance
 violation (implementation note, section "Layout results"). `VERSION` is read
-only by `stn_csr`, whose layout ran with the release value. The `stn_sched`,
-`stn_csr` and `stn_stop` sources changed after their layout runs started only
-in assertions and cover statements inside `ifndef SYNTHESIS`, so their
-netlists are the ones laid out. The release misses the two energy targets and
-the iteration target, and the other open points are in the known issues.
+only by `stn_csr`, whose layout ran with the release value. Since the layouts
+ran, the RTL has changed only in assertions and cover statements inside
+`ifndef SYNTHESIS` and in named constants that replace fixed literals.
+Every unit whose own logic text changed was proved equivalent to its
+laid-out RTL, and the units that see only the renamed package widths give
+the same netlist text (implementation note, section "RTL changes after the
+layouts"). The
+release misses the two energy targets and the iteration target, and the
+other open points are in the known issues.
 
 ## Features
 
@@ -367,3 +371,11 @@ the accuracy note, and the mutant table in the mutant note.
   block, because `stn_sched` holds dispatch while a job that could halt is
   in flight, so at most one job halts before `RESUME`. The interface note
   still states the rule for several.
+- Some literals remain where a named width belongs: the bodies of
+  `stn_csr`, `stn_sched` and `stn_top` (their equivalence proofs did not
+  finish, so the edits were not kept) and two lines of `stn_esd` and
+  `stn_enc` that rows M33 and M36 of the mutant table mutate. A few
+  registered outputs (`o_access` of `stn_sched_stats`, the read ports of
+  `stn_llrmem` and `stn_qpp`) and the segment stores of `stn_siso` have no
+  `_r` name, and `stn_csr` holds 611 lines of logic, past the split size of
+  about 600.
