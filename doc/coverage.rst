@@ -275,8 +275,10 @@ point                                cover point or exclusion
   a required case of ``make test-stop``.
 
 The arm of ``stn_sched_load.sv`` 154 that keeps the margin at 7 is held by
-``margin_held_at_max`` as well. The cover-point check of the run read the 271
-points of ``dv/tests/cases/cover_points.list``, and every point had hits.
+``margin_held_at_max`` as well. The cover-point check of the last
+``.ci/run`` read the 272 points of ``dv/tests/cases/cover_points.list``, and
+every point had hits but ``stop_queue_full``, a listed known issue (stop note,
+section "Sweep and verdicts").
 
 An earlier run of the target alone took 8 minutes of wall time (``make -j3
 TB_PARALLEL=3 coverage``) on
