@@ -377,3 +377,10 @@ the accuracy note, and the mutant table in the mutant note.
   `stn_llrmem` and `stn_qpp`) and the segment stores of `stn_siso` have no
   `_r` name, and `stn_csr` holds 611 lines of logic, past the split size of
   about 600.
+- Checks that the planted-fault reads of the top-level tests (test plan,
+  sections on planted faults) left weak: `strong_channel` never reaches the
+  metric spread that the limit of 88 guards against (DR12 rests on `make
+  test-siso`), `spec_cycles_ar_wait` never saw a burst of another stream
+  granted ahead of the waiting job in the round-robin, `reads_open8` reached
+  eight open reads even with its planted faults, and `reset_axil` would
+  still pass if its write and read in reset came a cycle early.
