@@ -94,22 +94,7 @@ class stn_tb_spec_tests extends stn_tb_edge_tests;
                   output bit [31:0] data);
     int resp_w;
     int resp_r;
-    bit together;
-    int saved = env.host.max_delay;
-    env.host.max_delay = 0;
-    fork
-      env.host.write(write_addr, write_data, resp_w, strb, 0, 0);
-      env.host.read(read_addr, data, resp_r);
-      begin
-        @(posedge env.vif.i_clk);
-        together = env.vif.awvalid && env.vif.wvalid && env.vif.arvalid;
-      end
-    join
-    env.host.max_delay = saved;
-    if (!together) begin
-      stn_tb_report::fail(-1, {"test precondition: AW, W and AR at one edge, ", what}, "presented",
-                          "not together");
-    end
+    write_beside_read(write_addr, write_data, strb, read_addr, what, resp_w, resp_r, data);
     stn_tb_report::check_int(-1, {"BRESP, ", what}, write_resp, resp_w);
     stn_tb_report::check_int(-1, {"RRESP, ", what}, OKAY, resp_r);
     if ((data & mask) != (read_value & mask)) begin

@@ -194,6 +194,29 @@ class stn_tb_tests;
     stn_tb_cover::hit("reset_first_cycle_access");
   endtask
 
+  // A write and a read presented at one clock edge. The test fails as a test precondition
+  // when AW, W and AR were not all valid at that edge.
+  task write_beside_read(bit [11:0] write_addr, bit [31:0] write_data, bit [3:0] strb,
+                         bit [11:0] read_addr, string what, output int write_resp,
+                         output int read_resp, output bit [31:0] data);
+    bit together;
+    int saved = env.host.max_delay;
+    env.host.max_delay = 0;
+    fork
+      env.host.write(write_addr, write_data, write_resp, strb, 0, 0);
+      env.host.read(read_addr, data, read_resp);
+      begin
+        @(posedge env.vif.i_clk);
+        together = env.vif.awvalid && env.vif.wvalid && env.vif.arvalid;
+      end
+    join
+    env.host.max_delay = saved;
+    if (!together) begin
+      stn_tb_report::fail(-1, {"test precondition: AW, W and AR at one edge, ", what}, "presented",
+                          "not together");
+    end
+  endtask
+
   task reset_queue_full();
     stn_tb_job list[$];
     int        custom[32];
@@ -727,22 +750,8 @@ class stn_tb_tests;
 
     // Write served first when both are pending
     for (int value = 1; value >= 0; value--) begin
-      int saved = env.host.max_delay;
-      bit together;
-      env.host.max_delay = 0;
-      fork
-        env.host.write(REG_IRQ_ENABLE, 32'(value), resp, 4'hF, 0, 0);
-        env.host.read(REG_IRQ_ENABLE, data, resp);
-        begin
-          @(posedge env.vif.i_clk);
-          together = env.vif.awvalid && env.vif.wvalid && env.vif.arvalid;
-        end
-      join
-      env.host.max_delay = saved;
-      if (!together) begin
-        stn_tb_report::fail(-1, {"test precondition: AW, W and AR at one edge, ",
-                                 "IRQ_ENABLE read beside a write"}, "presented", "not together");
-      end
+      write_beside_read(REG_IRQ_ENABLE, 32'(value), 4'hF, REG_IRQ_ENABLE,
+                        "IRQ_ENABLE read beside a write", resp, resp, data);
       stn_tb_report::check_int(-1, "IRQ_ENABLE read beside a write", value, data[0]);
     end
     env.irq_enabled = 1'b0;
