@@ -907,19 +907,19 @@ statements were added at the ends of ``stn_top``, ``stn_enc``,
 SYNTHESIS``, and each file preprocessed with ``SYNTHESIS`` defined is
 unchanged. Fixed literal widths and counts in the bodies of ``stn_ratedm``,
 ``stn_esd``, ``stn_enc``, ``stn_llrmem`` and the packages were replaced by
-named constants of the same values. We proved each changed unit equivalent
-to its laid-out RTL with Yosys (``read_slang -DSYNTHESIS``, ``proc``,
+named constants of the same values. We proved each unit whose own text
+changed, in its final text, equivalent to its laid-out RTL with Yosys (``read_slang -DSYNTHESIS``, ``proc``,
 ``flatten``, memories mapped to flip-flops, macros cut, then ``equiv_make``,
 ``equiv_simple``, ``equiv_induct -seq 2`` and ``equiv_status -assert``).
 The proof scripts are not part of the repository.
 
 =============== =========================== ========
-unit            equivalent cells            run time
+unit            proved equivalence cells    run time
 =============== =========================== ========
-``stn_llrmem``  11,655 of 11,655            126 s
-``stn_esd``     7,534 of 7,534              131 s
-``stn_enc``     8,074 of 8,074              65 s
-``stn_ratedm``  24,553 of 24,553            1,439 s
+``stn_llrmem``  13,304 of 13,304            19 s
+``stn_esd``     7,534 of 7,534              215 s
+``stn_enc``     8,074 of 8,074              160 s
+``stn_ratedm``  24,553 of 24,553            2,416 s
 =============== =========================== ========
 
 The package change of the address and tag fields also reaches ``stn_dma``,
@@ -931,7 +931,8 @@ their proofs did not finish (``stn_csr`` stopped in ``equiv_induct`` after
 24 minutes, ``stn_sched`` in ``equiv_simple`` after 32). Two lines that rows
 of the mutant table mutate (M33 in ``stn_esd`` and M36 in ``stn_enc``) keep
 their literals, so that the rows still find their old text. The remaining
-changes are comments and line wraps.
+changes are comments and line wraps. The runs shared the machine with
+``.ci/run``, and ``stn_enc`` takes its one-lane ``stn_qpp`` with it.
 
 Netlist tests
 -------------
