@@ -115,8 +115,8 @@ because the mutant runner follows moved lines through the history.
 `PDK_ROOT` must name the folder that holds `ihp-sg13g2`, because `make test`
 reads the SG13G2 SRAM models for the RAM wrapper test. Verilator's C++
 objects are cached by ccache in `build/ccache`, and `make OBJCACHE=` builds
-without it. On an eight-core machine with two equivalence proofs beside
-it, `.ci/run` ran for 21 minutes on a clean clone with an empty HOME. Lint, test (125
+without it. On an eight-core machine with one equivalence proof beside it,
+`.ci/run` ran for 23 minutes on a clean clone with an empty HOME. Lint, test (125
 top-level runs, of which the five listed known issues failed as listed),
 elab, coverage (100% of lines and branches, 271 of the 272 required cover
 points, the one missed point listed), the 23 formal tasks with the four
