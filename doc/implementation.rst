@@ -855,8 +855,8 @@ inserted 1,126 delay cells for 1,006 endpoints, and the one after global
 routing 6 for 16. The global route had no overflow, and its antenna repair
 inserted 139 jumpers and 1 diode (126 violations, then 1, 1 and none). The
 detailed router of that run was stopped in its fourth iteration, after
-19,885, 5,605 and 4,552 violations, because it could not finish before the
-end of the session. The run was resumed from the global route with four
+19,885, 5,605 and 4,552 violations, and its folder was kept. The run was
+resumed from the global route with four
 threads, so the detailed router started over, and ended 1 h 22 min later.
 The detailed router repeated the same three iterations and reached zero
 violations in six (19,885, 5,605, 4,552, 269, 2, 0). Two rounds of antenna
