@@ -101,9 +101,7 @@ class stn_tb_cycles_tests;
   // RING_PI up to the given job count, with the cycle the write took effect
   task advance_to(int count, output longint taken);
     int earlier = ring_pi_taken.size();
-    for (int i = env.advanced; i < count; i++) env.jobs[i].submit_cycle = env.vif.cycle;
-    env.host.write_ok(REG_RING_PI, 32'(count % 32));
-    env.advanced = count;
+    env.advance_pi(count);
     taken = ring_pi_taken.size() > earlier ? ring_pi_taken[earlier] : -1;
     if (taken < 0) stn_tb_report::fail(-1, "RING_PI write seen at the port", "yes", "no");
   endtask

@@ -235,11 +235,13 @@ class stn_tb_env;
     if (advance) advance_pi();
   endtask
 
-  task advance_pi();
-    if (advanced == submitted) return;
-    for (int i = advanced; i < submitted; i++) jobs[i].submit_cycle = vif.cycle;
-    host.write_ok(REG_RING_PI, 32'(submitted % 32));
-    advanced = submitted;
+  // RING_PI up to the given job count, every submitted job by default
+  task advance_pi(int count = -1);
+    if (count < 0) count = submitted;
+    if (advanced == count) return;
+    for (int i = advanced; i < count; i++) jobs[i].submit_cycle = vif.cycle;
+    host.write_ok(REG_RING_PI, 32'(count % 32));
+    advanced = count;
   endtask
 
   task set_irq_enable(bit enable);
