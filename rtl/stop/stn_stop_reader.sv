@@ -154,28 +154,33 @@ module stn_stop_reader
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= READER_IDLE;
-      inflight_r  <= 1'b0;
-      rows_left_r <= '0;
+      state_r         <= READER_IDLE;
+      inflight_r      <= 1'b0;
+      rows_left_r     <= '0;
+      seg_len_r       <= '0;
+      first_r         <= '0;
+      bank_r          <= '0;
+      word_r          <= '0;
+      low_r           <= '0;
+      inflight_low_r  <= '0;
+      inflight_high_r <= '0;
+      inflight_last_r <= 1'b0;
     end else begin
       state_r     <= state_nxt;
       inflight_r  <= issue;
       rows_left_r <= rows_left_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_start && state_r == READER_IDLE) begin
-      seg_len_r <= SEG_W'(i_k >> 2);
-      first_r   <= i_f;
-    end
-    bank_r <= bank_nxt;
-    word_r <= word_nxt;
-    low_r  <= low_nxt;
-    if (issue) begin
-      inflight_low_r  <= low_r;
-      inflight_high_r <= word_high;
-      inflight_last_r <= stream_last;
+      bank_r      <= bank_nxt;
+      word_r      <= word_nxt;
+      low_r       <= low_nxt;
+      if (i_start && state_r == READER_IDLE) begin
+        seg_len_r <= SEG_W'(i_k >> 2);
+        first_r   <= i_f;
+      end
+      if (issue) begin
+        inflight_low_r  <= low_r;
+        inflight_high_r <= word_high;
+        inflight_last_r <= stream_last;
+      end
     end
   end
 
