@@ -21,6 +21,7 @@ module stn_dma
     output logic [RD_STREAMS-1:0]                  o_rd_done,
     output logic [RD_STREAMS-1:0]                  o_rd_err,
     input  logic [RD_STREAMS-1:0]                  i_rd_abort,
+    output logic [RD_STREAMS-1:0]                  o_rd_ar_start,   // a burst first on ARVALID
 
     // WRITE STREAMS
     input  logic [WR_STREAMS-1:0]                  i_wr_cmd_valid,
@@ -88,6 +89,7 @@ module stn_dma
   logic [AXI_LEN_W-1:0] ar_len_r;
   logic [READS_OUTSTANDING_W-1:0] reads_outstanding_r;
   logic [READS_OUTSTANDING_W-1:0] reads_outstanding_nxt;
+  logic [RD_STREAMS-1:0] ar_start_r;
 
   // READ DATA
   logic r_valid_r;
@@ -206,9 +208,11 @@ module stn_dma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_valid_r          <= 1'b0;
+      ar_start_r          <= '0;
       reads_outstanding_r <= '0;
     end else begin
       reads_outstanding_r <= reads_outstanding_nxt;
+      ar_start_r          <= rd_grant;
       if (rd_grant != '0) begin
         ar_valid_r <= 1'b1;
       end else if (i_axi_arready) begin
@@ -224,6 +228,8 @@ module stn_dma
       ar_len_r  <= AXI_LEN_W'(ar_beats - 1'b1);
     end
   end
+
+  assign o_rd_ar_start = ar_start_r;
 
   // R REGISTER
   // RREADY is high whenever the block is out of reset, because every burst reserved its

@@ -150,6 +150,7 @@ module stn_top
   logic [RD_STREAMS-1:0][DMA_BYTES_W-1:0] rd_cmd_bytes;
   logic [RD_STREAMS-1:0] rd_ready;
   logic [RD_STREAMS-1:0] rd_abort;
+  logic [RD_STREAMS-1:0] rd_ar_start;
   // Some clients leave part of what their stream returns unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RD_STREAMS-1:0] rd_valid;
@@ -194,6 +195,7 @@ module stn_top
       .o_rd_done     (rd_done),
       .o_rd_err      (rd_err),
       .i_rd_abort    (rd_abort),
+      .o_rd_ar_start (rd_ar_start),
       .i_wr_cmd_valid(wr_cmd_valid),
       .o_wr_cmd_ready(wr_cmd_ready),
       .i_wr_cmd_addr (wr_cmd_addr),
