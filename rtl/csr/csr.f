@@ -1,2 +1,3 @@
 rtl/csr/stn_csr_axil.sv
+rtl/csr/stn_csr_desc.sv
 rtl/csr/stn_csr.sv

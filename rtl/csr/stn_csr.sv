@@ -2,31 +2,35 @@
 module stn_csr
   import stn_pkg::*;
 #(
-    parameter int unsigned SLOTS = RING_SLOTS  // ring slots in use, a power of two
+    parameter int unsigned SLOTS = RING_SLOTS,  // ring slots in use, a power of two
+    localparam int unsigned PROT_W = 3,
+    localparam int unsigned RESP_W = 2,
+    localparam int unsigned BYTE_W = 8,
+    localparam int unsigned STRB_W = AXIL_DATA_W / BYTE_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // AXI4-LITE
-    input  logic                     i_axil_awvalid,
-    output logic                     o_axil_awready,
-    input  logic [  AXIL_ADDR_W-1:0] i_axil_awaddr,
-    input  logic [              2:0] i_axil_awprot,
-    input  logic                     i_axil_wvalid,
-    output logic                     o_axil_wready,
-    input  logic [  AXIL_DATA_W-1:0] i_axil_wdata,
-    input  logic [AXIL_DATA_W/8-1:0] i_axil_wstrb,
-    output logic                     o_axil_bvalid,
-    input  logic                     i_axil_bready,
-    output logic [              1:0] o_axil_bresp,
-    input  logic                     i_axil_arvalid,
-    output logic                     o_axil_arready,
-    input  logic [  AXIL_ADDR_W-1:0] i_axil_araddr,
-    input  logic [              2:0] i_axil_arprot,
-    output logic                     o_axil_rvalid,
-    input  logic                     i_axil_rready,
-    output logic [  AXIL_DATA_W-1:0] o_axil_rdata,
-    output logic [              1:0] o_axil_rresp,
+    input  logic                   i_axil_awvalid,
+    output logic                   o_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input  logic [     PROT_W-1:0] i_axil_awprot,
+    input  logic                   i_axil_wvalid,
+    output logic                   o_axil_wready,
+    input  logic [AXIL_DATA_W-1:0] i_axil_wdata,
+    input  logic [     STRB_W-1:0] i_axil_wstrb,
+    output logic                   o_axil_bvalid,
+    input  logic                   i_axil_bready,
+    output logic [     RESP_W-1:0] o_axil_bresp,
+    input  logic                   i_axil_arvalid,
+    output logic                   o_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] i_axil_araddr,
+    input  logic [     PROT_W-1:0] i_axil_arprot,
+    output logic                   o_axil_rvalid,
+    input  logic                   i_axil_rready,
+    output logic [AXIL_DATA_W-1:0] o_axil_rdata,
+    output logic [     RESP_W-1:0] o_axil_rresp,
 
     output logic o_irq,
 
@@ -46,17 +50,15 @@ module stn_csr
 );
 
   // ADDRESS LAYOUT
-  localparam int unsigned STRB_W = AXIL_DATA_W / 8;
-  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned BYTE_SEL_W = $clog2(STRB_W);  // byte within a register word
   localparam int unsigned WORD_SEL_W = $clog2(DESC_WORDS);
   localparam int unsigned RING_SLOT_W = $clog2(SLOTS);
   localparam int unsigned RING_IDX_W = RING_SLOT_W + 1;  // indices carry a wrap bit
   localparam int unsigned RING_ADDR_W = RING_SLOT_W + WORD_SEL_W;
-  localparam int unsigned RING_WORDS = SLOTS * DESC_WORDS;
-  localparam int unsigned SLOT_LSB = WORD_SEL_W + 2;
+  localparam int unsigned SLOT_LSB = WORD_SEL_W + BYTE_SEL_W;
   localparam int unsigned AREA_LSB = SLOT_LSB + SLOT_W;  // DESC and CMPL areas of 1 KB
   localparam int unsigned PERM_IDX_W = $clog2(SUBBLOCK_COLS);
-  localparam int unsigned PERM_AREA_LSB = PERM_IDX_W + 2;
+  localparam int unsigned PERM_AREA_LSB = PERM_IDX_W + BYTE_SEL_W;
   localparam int unsigned CMPL_USED = CMPL_ACC_BASE + ACC_COUNTERS;
   // Widest register field
   localparam int unsigned REG_BITS_W = (RING_IDX_W > PERM_W) ? RING_IDX_W : PERM_W;
@@ -64,24 +66,11 @@ module stn_csr
   // REGISTER FIELDS
   localparam int unsigned STATUS_BUSY = 0;
   localparam int unsigned STATUS_HALTED = 1;
+  localparam int unsigned IRQ_ENABLE_BIT = 0;
+  localparam int unsigned IRQ_PENDING_BIT = 0;
+  localparam int unsigned HALT_HALTED = 0;
   localparam int unsigned HALT_IDX_LSB = 8;
-
-  // DESCRIPTOR FIELDS
-  localparam int unsigned CTRL_TYPE = 0;
-  localparam int unsigned CTRL_IRQ = 1;
-  localparam int unsigned CTRL_HARQ = 2;
-  localparam int unsigned CTRL_SB_WRITE = 3;
-  localparam int unsigned CTRL_MODE = 4;
-  localparam int unsigned CTRL_CRC_STOP = 5;
-  localparam int unsigned CTRL_ESD = 6;
-  localparam int unsigned CTRL_ITER_LSB = 8;
-  localparam int unsigned CTRL_SIGN_LSB = 12;
-  localparam int unsigned CTRL_SCALE_LSB = 16;
-  localparam int unsigned CTRL_CRC_LEN_LSB = 24;
-  localparam int unsigned CTRL_RV_LSB = 30;
-  localparam int unsigned SIZE_F_LSB = 16;
-  localparam int unsigned QPP_F2_LSB = 16;
-  localparam int unsigned ESD_START_LSB = 8;
+  localparam int unsigned RESUME_BIT = 0;
 
   // COMPLETION RESULT FIELDS
   localparam int unsigned RESULT_STOP_LSB = 8;
@@ -93,11 +82,11 @@ module stn_csr
 
   // Standard column permutation of the sub-block interleaver
   // verilog_format: off
-  localparam logic [PERM_W-1:0] PERM_RESET[SUBBLOCK_COLS] = '{
-      5'd0, 5'd16, 5'd8, 5'd24, 5'd4, 5'd20, 5'd12, 5'd28,
-      5'd2, 5'd18, 5'd10, 5'd26, 5'd6, 5'd22, 5'd14, 5'd30,
-      5'd1, 5'd17, 5'd9, 5'd25, 5'd5, 5'd21, 5'd13, 5'd29,
-      5'd3, 5'd19, 5'd11, 5'd27, 5'd7, 5'd23, 5'd15, 5'd31
+  localparam int unsigned PERM_RESET[SUBBLOCK_COLS] = '{
+      0, 16, 8, 24, 4, 20, 12, 28,
+      2, 18, 10, 26, 6, 22, 14, 30,
+      1, 17, 9, 25, 5, 21, 13, 29,
+      3, 19, 11, 27, 7, 23, 15, 31
   };
   // verilog_format: on
 
@@ -132,9 +121,9 @@ module stn_csr
     FETCH_FULL
   } fetch_state_e;
 
-  function automatic target_e decode_target(input logic [AXIL_ADDR_W-1:2] word_addr);
+  function automatic target_e decode_target(input logic [AXIL_ADDR_W-1:BYTE_SEL_W] word_addr);
     logic [AXIL_ADDR_W-1:0] addr;
-    addr = {word_addr, 2'b00};
+    addr = {word_addr, {BYTE_SEL_W{1'b0}}};
     if (addr[AXIL_ADDR_W-1:AREA_LSB] == REG_DESC_BASE[AXIL_ADDR_W-1:AREA_LSB]) begin
       return TARGET_DESC;
     end
@@ -242,8 +231,6 @@ module stn_csr
   logic halted_nxt;
   logic [RING_IDX_W-1:0] halt_idx_r;
   logic [RING_IDX_W-1:0] halt_idx_nxt;
-  logic [RING_IDX_W-1:0] halt_distance;
-  logic report_earlier;
   logic [SUBBLOCK_COLS-1:0][PERM_W-1:0] perm_r;
   logic [SUBBLOCK_COLS-1:0][PERM_W-1:0] perm_nxt;
 
@@ -273,24 +260,22 @@ module stn_csr
   fetch_state_e fetch_state_nxt;
   logic [WORD_SEL_W-1:0] fetch_word_r;
   logic [WORD_SEL_W-1:0] fetch_word_nxt;
+  logic fetch_read;
   logic fetch_issue;
-  logic capture_valid_r;
-  logic [WORD_SEL_W-1:0] capture_word_r;
   logic desc_accept;
   logic [RING_SLOT_W-1:0] dispatch_slot;
-  desc_t desc_r;
-  desc_t desc_nxt;
 
   // RING RAM PORT
   logic desc_write;
   logic desc_read;
-  logic ring_ram_rd;
-  logic [RING_ADDR_W-1:0] ring_ram_addr;
+  logic [RING_ADDR_W-1:0] desc_host_addr;
   logic [AXIL_DATA_W-1:0] ring_ram_rdata;
 
   // Protection attributes and the byte offset within a word are ignored
   logic unused_bits;
-  assign unused_bits = ^{i_axil_awprot, i_axil_arprot, wr_addr[1:0], rd_addr[1:0]};
+  assign unused_bits = ^{
+      i_axil_awprot, i_axil_arprot, wr_addr[BYTE_SEL_W-1:0], rd_addr[BYTE_SEL_W-1:0]
+  };
 
   // AXI4-LITE FRONT END
   stn_csr_axil #(
@@ -341,7 +326,7 @@ module stn_csr
   // HOST WRITE
   // A write executes in the cycle it is presented. Every register field sits in byte 0, and
   // its unstrobed bits keep their value.
-  assign wr_target = decode_target(wr_addr[AXIL_ADDR_W-1:2]);
+  assign wr_target = decode_target(wr_addr[AXIL_ADDR_W-1:BYTE_SEL_W]);
   assign wr_mask = strobe_mask(wr_strb);
   assign wr_field_mask = wr_mask[REG_BITS_W-1:0];
   assign wr_merged = (wr_old & ~wr_field_mask) | (wr_data[REG_BITS_W-1:0] & wr_field_mask);
@@ -349,12 +334,12 @@ module stn_csr
   assign wr_slot = wr_addr[SLOT_LSB+:RING_SLOT_W];
   assign wr_slot_offset = wr_slot - cq_ci_r[RING_SLOT_W-1:0];
   assign wr_slot_owned = ({1'b0, wr_slot_offset} < ring_occupancy);
-  assign wr_perm_idx = wr_addr[PERM_AREA_LSB-1:2];
+  assign wr_perm_idx = wr_addr[PERM_AREA_LSB-1:BYTE_SEL_W];
 
   always_comb begin
     wr_old = '0;
     unique case (wr_target)
-      TARGET_IRQ_ENABLE: wr_old[0] = irq_enable_r;
+      TARGET_IRQ_ENABLE: wr_old[IRQ_ENABLE_BIT] = irq_enable_r;
       TARGET_RING_PI: wr_old[RING_IDX_W-1:0] = ring_pi_r;
       TARGET_CQ_CI: wr_old[RING_IDX_W-1:0] = cq_ci_r;
       TARGET_PERM: wr_old[PERM_W-1:0] = perm_r[wr_perm_idx];
@@ -376,17 +361,17 @@ module stn_csr
 
   assign wr_error = !wr_accept;
   assign wr_do = wr_valid && wr_accept;
-  assign resume = wr_do && (wr_target == TARGET_RESUME) && wr_merged[0];
+  assign resume = wr_do && (wr_target == TARGET_RESUME) && wr_merged[RESUME_BIT];
   assign desc_write = wr_do && (wr_target == TARGET_DESC);
 
   // HOST READ
   // Reads wait while a write is presented, so a write is served first. A completion read also
   // waits one cycle when a report writes the same slot, because the two-port wrapper forbids a
   // read and a write of one address in a cycle.
-  assign rd_target = decode_target(rd_addr[AXIL_ADDR_W-1:2]);
+  assign rd_target = decode_target(rd_addr[AXIL_ADDR_W-1:BYTE_SEL_W]);
   assign rd_slot = rd_addr[SLOT_LSB+:RING_SLOT_W];
-  assign rd_word = rd_addr[WORD_SEL_W+1:2];
-  assign rd_perm_idx = rd_addr[PERM_AREA_LSB-1:2];
+  assign rd_word = rd_addr[SLOT_LSB-1:BYTE_SEL_W];
+  assign rd_perm_idx = rd_addr[PERM_AREA_LSB-1:BYTE_SEL_W];
   assign rd_cmpl_lane = (rd_target == TARGET_CMPL) && (rd_word < WORD_SEL_W'(CMPL_USED));
   assign cmpl_collision = rd_cmpl_lane && report_write && (cmpl_slot == rd_slot);
   assign rd_issue = rd_valid && !wr_valid && !cmpl_collision;
@@ -403,14 +388,14 @@ module stn_csr
         read_value[STATUS_BUSY]   = busy;
         read_value[STATUS_HALTED] = halted_r;
       end
-      TARGET_IRQ_ENABLE: read_value[0] = irq_enable_r;
-      TARGET_IRQ_STATUS: read_value[0] = irq_pending;
+      TARGET_IRQ_ENABLE: read_value[IRQ_ENABLE_BIT] = irq_enable_r;
+      TARGET_IRQ_STATUS: read_value[IRQ_PENDING_BIT] = irq_pending;
       TARGET_RING_PI: read_value[RING_IDX_W-1:0] = ring_pi_r;
       TARGET_DISPATCH_IDX: read_value[RING_IDX_W-1:0] = dispatch_idx_r;
       TARGET_CQ_PI: read_value[RING_IDX_W-1:0] = cq_pi_r;
       TARGET_CQ_CI: read_value[RING_IDX_W-1:0] = cq_ci_r;
       TARGET_HALT: begin
-        read_value[0] = halted_r;
+        read_value[HALT_HALTED] = halted_r;
         read_value[HALT_IDX_LSB+:RING_IDX_W] = halt_idx_r;
       end
       TARGET_RESUME: read_value = '0;
@@ -424,17 +409,22 @@ module stn_csr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_pending_r <= 1'b0;
+      read_source_r  <= SOURCE_VALUE;
+      read_error_r   <= 1'b0;
+      read_lane_r    <= '0;
     end else begin
       read_pending_r <= rd_issue;
+      if (rd_issue) begin
+        read_source_r <= read_source;
+        read_error_r  <= read_error;
+        read_lane_r   <= rd_word;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rd_issue) begin
-      read_source_r <= read_source;
-      read_value_r  <= read_value;
-      read_error_r  <= read_error;
-      read_lane_r   <= rd_word;
+      read_value_r <= read_value;
     end
   end
 
@@ -449,32 +439,26 @@ module stn_csr
   end
 
   // DESCRIPTOR RING
-  // Host accesses take the port first. Each channel holds one access for several cycles, so
-  // the fetch below still advances.
-  assign fetch_issue = (fetch_state_r == FETCH_READ) && !desc_write && !desc_read;
-  assign ring_ram_rd = desc_read || fetch_issue;
+  assign fetch_read = (fetch_state_r == FETCH_READ);
+  assign desc_host_addr = desc_write ? {wr_slot, wr_addr[SLOT_LSB-1:BYTE_SEL_W]}
+      : {rd_slot, rd_word};
 
-  always_comb begin
-    if (desc_write) begin
-      ring_ram_addr = {wr_slot, wr_addr[SLOT_LSB-1:2]};
-    end else if (desc_read) begin
-      ring_ram_addr = {rd_slot, rd_word};
-    end else begin
-      ring_ram_addr = {dispatch_slot, fetch_word_r};
-    end
-  end
-
-  stn_ram_1p #(
-      .DEPTH(RING_WORDS),
-      .WIDTH(AXIL_DATA_W)
-  ) u_ring_ram (
-      .i_clk  (i_clk),
-      .i_rd   (ring_ram_rd),
-      .i_wr   (desc_write),
-      .i_addr (ring_ram_addr),
-      .i_wdata(wr_data),
-      .i_wmask(wr_mask),
-      .o_rdata(ring_ram_rdata)
+  stn_csr_desc #(
+      .SLOTS(SLOTS)
+  ) u_desc (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_host_wr    (desc_write),
+      .i_host_rd    (desc_read),
+      .i_host_addr  (desc_host_addr),
+      .i_host_wdata (wr_data),
+      .i_host_wmask (wr_mask),
+      .o_rdata      (ring_ram_rdata),
+      .i_fetch_rd   (fetch_read),
+      .i_fetch_slot (dispatch_slot),
+      .i_fetch_word (fetch_word_r),
+      .o_fetch_issue(fetch_issue),
+      .o_desc       (o_desc)
   );
 
   // DESCRIPTOR FETCH
@@ -511,69 +495,16 @@ module stn_csr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fetch_state_r   <= FETCH_EMPTY;
-      fetch_word_r    <= '0;
-      capture_valid_r <= 1'b0;
-      capture_word_r  <= '0;
+      fetch_state_r <= FETCH_EMPTY;
+      fetch_word_r  <= '0;
     end else begin
-      fetch_state_r   <= fetch_state_nxt;
-      fetch_word_r    <= fetch_word_nxt;
-      capture_valid_r <= fetch_issue;
-      capture_word_r  <= fetch_word_r;
+      fetch_state_r <= fetch_state_nxt;
+      fetch_word_r  <= fetch_word_nxt;
     end
-  end
-
-  // DESCRIPTOR PARSE
-  always_comb begin
-    desc_nxt = desc_r;
-    if (capture_valid_r) begin
-      unique case (capture_word_r)
-        WORD_SEL_W'(DESC_CTRL): begin
-          desc_nxt.job_type   = job_type_e'(ring_ram_rdata[CTRL_TYPE]);
-          desc_nxt.irq        = ring_ram_rdata[CTRL_IRQ];
-          desc_nxt.harq       = ring_ram_rdata[CTRL_HARQ];
-          desc_nxt.sb_write   = ring_ram_rdata[CTRL_SB_WRITE];
-          desc_nxt.mode       = dec_mode_e'(ring_ram_rdata[CTRL_MODE]);
-          desc_nxt.crc_stop   = ring_ram_rdata[CTRL_CRC_STOP];
-          desc_nxt.esd_en     = ring_ram_rdata[CTRL_ESD];
-          desc_nxt.iter_limit = ring_ram_rdata[CTRL_ITER_LSB+:ITER_W];
-          desc_nxt.sign_count = ring_ram_rdata[CTRL_SIGN_LSB+:SIGN_W];
-          desc_nxt.ext_scale  = ring_ram_rdata[CTRL_SCALE_LSB+:SCALE_W];
-          desc_nxt.crc_len    = ring_ram_rdata[CTRL_CRC_LEN_LSB+:CRC_LEN_W];
-          desc_nxt.rv         = ring_ram_rdata[CTRL_RV_LSB+:2];
-        end
-        WORD_SEL_W'(DESC_SIZE): begin
-          desc_nxt.k = ring_ram_rdata[K_W-1:0];
-          desc_nxt.f = ring_ram_rdata[SIZE_F_LSB+:K_W];
-        end
-        WORD_SEL_W'(DESC_QPP): begin
-          desc_nxt.f1 = ring_ram_rdata[QPP_F_W-1:0];
-          desc_nxt.f2 = ring_ram_rdata[QPP_F2_LSB+:QPP_F_W];
-        end
-        WORD_SEL_W'(DESC_E):           desc_nxt.e = ring_ram_rdata[CB_W-1:0];
-        WORD_SEL_W'(DESC_NCB):         desc_nxt.ncb = ring_ram_rdata[CB_W-1:0];
-        WORD_SEL_W'(DESC_CRC_POLY):    desc_nxt.crc_poly = ring_ram_rdata[CRC_MAX-1:0];
-        WORD_SEL_W'(DESC_ESD): begin
-          desc_nxt.esd_threshold = ring_ram_rdata[$bits(desc_nxt.esd_threshold)-1:0];
-          desc_nxt.esd_start     = ring_ram_rdata[ESD_START_LSB+:ITER_W];
-        end
-        WORD_SEL_W'(DESC_LLR_ADDR):    desc_nxt.llr_addr = ring_ram_rdata;
-        WORD_SEL_W'(DESC_SB_IN_ADDR):  desc_nxt.sb_in_addr = ring_ram_rdata;
-        WORD_SEL_W'(DESC_SB_OUT_ADDR): desc_nxt.sb_out_addr = ring_ram_rdata;
-        WORD_SEL_W'(DESC_OUT_ADDR):    desc_nxt.out_addr = ring_ram_rdata;
-        WORD_SEL_W'(DESC_TAG):         desc_nxt.tag = ring_ram_rdata;
-        default:                       desc_nxt = desc_r;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    desc_r <= desc_nxt;
   end
 
   // The offer drops while halted, and a halting report is never sent with an accept
   assign o_desc_valid = i_rst_n && (fetch_state_r == FETCH_FULL) && !halted_r;
-  assign o_desc = desc_r;
   assign o_desc_slot = SLOT_W'(dispatch_slot);
 
   // COMPLETION STORE
@@ -652,7 +583,8 @@ module stn_csr
   assign cq_ci_nxt = (wr_do && (wr_target == TARGET_CQ_CI)) ? wr_index : cq_ci_r;
   assign dispatch_idx_nxt = dispatch_idx_r + RING_IDX_W'(desc_accept);
   assign cq_pi_nxt = cq_pi_r + RING_IDX_W'(post);
-  assign irq_enable_nxt = (wr_do && (wr_target == TARGET_IRQ_ENABLE)) ? wr_merged[0] : irq_enable_r;
+  assign irq_enable_nxt = (wr_do && (wr_target == TARGET_IRQ_ENABLE)) ? wr_merged[IRQ_ENABLE_BIT]
+      : irq_enable_r;
 
   always_comb begin
     perm_nxt = perm_r;
@@ -661,16 +593,13 @@ module stn_csr
     end
   end
 
-  // A halting report wins over a RESUME of the same cycle, so its halt is never lost. Jobs
-  // dispatched before the halt can halt as well, in any order, and HALT keeps the earliest of
-  // them in ring order.
-  assign halt_distance  = halt_idx_r - cq_ci_r;
-  assign report_earlier = ({1'b0, report_offset} < halt_distance);
-
+  // A halting report wins over a RESUME of the same cycle, so its halt is never lost. No
+  // other halting report can arrive before RESUME, because dispatch holds behind a job that
+  // can still halt.
   always_comb begin
     halted_nxt   = halted_r && !resume;
     halt_idx_nxt = halt_idx_r;
-    if (report_write && i_cmpl.halt && (!halted_nxt || report_earlier)) begin
+    if (report_write && i_cmpl.halt) begin
       halted_nxt   = 1'b1;
       halt_idx_nxt = report_index;
     end
@@ -701,7 +630,7 @@ module stn_csr
       cmpl_irq_r     <= '0;
       irq_r          <= 1'b0;
       for (int unsigned i = 0; i < SUBBLOCK_COLS; i++) begin
-        perm_r[i] <= PERM_RESET[i];
+        perm_r[i] <= PERM_W'(PERM_RESET[i]);
       end
     end else begin
       ring_pi_r      <= ring_pi_nxt;
@@ -786,6 +715,10 @@ module stn_csr
   ) && $stable(
       o_desc_slot
   )));
+
+  a_one_halt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmpl_valid && i_cmpl.halt |-> !halted_r);
 
   a_no_accept_with_halt :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

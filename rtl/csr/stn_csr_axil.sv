@@ -2,7 +2,8 @@
 module stn_csr_axil
   import stn_pkg::*;
 #(
-    parameter int unsigned STRB_W = AXIL_DATA_W / 8
+    parameter  int unsigned STRB_W = AXIL_DATA_W / 8,
+    localparam int unsigned RESP_W = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,14 +18,14 @@ module stn_csr_axil
     input  logic [     STRB_W-1:0] i_axil_wstrb,
     output logic                   o_axil_bvalid,
     input  logic                   i_axil_bready,
-    output logic [            1:0] o_axil_bresp,
+    output logic [     RESP_W-1:0] o_axil_bresp,
     input  logic                   i_axil_arvalid,
     output logic                   o_axil_arready,
     input  logic [AXIL_ADDR_W-1:0] i_axil_araddr,
     output logic                   o_axil_rvalid,
     input  logic                   i_axil_rready,
     output logic [AXIL_DATA_W-1:0] o_axil_rdata,
-    output logic [            1:0] o_axil_rresp,
+    output logic [     RESP_W-1:0] o_axil_rresp,
 
     // REGISTER FILE
     output logic                   o_wr_valid,   // executed in the same cycle
@@ -40,8 +41,8 @@ module stn_csr_axil
     input  logic                   i_rd_error
 );
 
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [RESP_W-1:0] RESP_OKAY = 2'b00;
+  localparam logic [RESP_W-1:0] RESP_SLVERR = 2'b10;
 
   typedef enum logic [1:0] {
     READ_IDLE,
@@ -60,7 +61,7 @@ module stn_csr_axil
   logic        [     STRB_W-1:0] w_strb_r;
   logic                          bvalid_r;
   logic                          bvalid_nxt;
-  logic        [            1:0] bresp_r;
+  logic        [     RESP_W-1:0] bresp_r;
   logic                          aw_accept;
   logic                          w_accept;
 
@@ -69,7 +70,7 @@ module stn_csr_axil
   read_state_e                   read_state_nxt;
   logic        [AXIL_ADDR_W-1:0] ar_addr_r;
   logic        [AXIL_DATA_W-1:0] rdata_r;
-  logic        [            1:0] rresp_r;
+  logic        [     RESP_W-1:0] rresp_r;
   logic                          ar_accept;
 
   // WRITE HANDSHAKES
@@ -113,10 +114,14 @@ module stn_csr_axil
       aw_full_r <= 1'b0;
       w_full_r  <= 1'b0;
       bvalid_r  <= 1'b0;
+      bresp_r   <= RESP_OKAY;
     end else begin
       aw_full_r <= aw_full_nxt;
       w_full_r  <= w_full_nxt;
       bvalid_r  <= bvalid_nxt;
+      if (o_wr_valid) begin
+        bresp_r <= i_wr_error ? RESP_SLVERR : RESP_OKAY;
+      end
     end
   end
 
@@ -127,9 +132,6 @@ module stn_csr_axil
     if (w_accept) begin
       w_data_r <= i_axil_wdata;
       w_strb_r <= i_axil_wstrb;
-    end
-    if (o_wr_valid) begin
-      bresp_r <= i_wr_error ? RESP_SLVERR : RESP_OKAY;
     end
   end
 
@@ -174,8 +176,12 @@ module stn_csr_axil
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_state_r <= READ_IDLE;
+      rresp_r      <= RESP_OKAY;
     end else begin
       read_state_r <= read_state_nxt;
+      if (i_rd_return) begin
+        rresp_r <= i_rd_error ? RESP_SLVERR : RESP_OKAY;
+      end
     end
   end
 
@@ -185,7 +191,6 @@ module stn_csr_axil
     end
     if (i_rd_return) begin
       rdata_r <= i_rd_data;
-      rresp_r <= i_rd_error ? RESP_SLVERR : RESP_OKAY;
     end
   end
 

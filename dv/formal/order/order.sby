@@ -25,11 +25,11 @@ age: smtbmc yices
 cover: smtbmc yices
 
 [script]
-base: read_slang -DSYNTHESIS -G SLOTS=4 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
-order: read_slang -DSYNTHESIS -G SLOTS=4 -G CHECK_HEAD=0 -G CHECK_AGE=0 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
-head: read_slang -DSYNTHESIS -G SLOTS=4 -G CHECK_AGE=0 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
-age: read_slang -DSYNTHESIS -G SLOTS=4 -G CHECK_HEAD=0 -G ASSUME_HEAD=1 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
-cover: read_slang -DSYNTHESIS -G SLOTS=4 -G CHECK_ORDER=0 -G CHECK_HEAD=0 -G CHECK_AGE=0 -G COVER=1 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
+base: read_slang -DSYNTHESIS -G SLOTS=4 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr_desc.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
+order: read_slang -DSYNTHESIS -G SLOTS=4 -G CHECK_HEAD=0 -G CHECK_AGE=0 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr_desc.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
+head: read_slang -DSYNTHESIS -G SLOTS=4 -G CHECK_AGE=0 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr_desc.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
+age: read_slang -DSYNTHESIS -G SLOTS=4 -G CHECK_HEAD=0 -G ASSUME_HEAD=1 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr_desc.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
+cover: read_slang -DSYNTHESIS -G SLOTS=4 -G CHECK_ORDER=0 -G CHECK_HEAD=0 -G CHECK_AGE=0 -G COVER=1 stn_pkg.sv stn_sched_pkg.sv stn_csr_axil.sv stn_csr_desc.sv stn_csr.sv stn_sched_dispatch.sv stn_sched_load.sv stn_sched_output.sv stn_sched_encode.sv stn_sched.sv stn_ram_1p_free.sv stn_ram_2p_free.sv stn_qpp_check_free.sv stn_sched_stats_free.sv stn_sched_env.sv stn_sched_decode_free.sv stn_order_formal.sv --top stn_order_formal
 setundef -undriven -anyseq
 prep -top stn_order_formal
 cutpoint w:u_env.u_sched.u_dispatch.param_ok w:u_env.u_sched.u_dispatch.enc_param_ok w:u_env.u_sched.u_load.estimate_r w:u_csr.wr_old
@@ -41,6 +41,7 @@ opt_clean
 rtl/pkg/stn_pkg.sv
 rtl/sched/stn_sched_pkg.sv
 rtl/csr/stn_csr_axil.sv
+rtl/csr/stn_csr_desc.sv
 rtl/csr/stn_csr.sv
 rtl/sched/stn_sched_dispatch.sv
 rtl/sched/stn_sched_load.sv

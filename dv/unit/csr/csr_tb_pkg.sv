@@ -288,13 +288,12 @@ package csr_tb_pkg;
       cmpl_word[slot][2] = c.tag;
       for (int m = 0; m < ACC_COUNTERS; m++) cmpl_word[slot][3+m] = c.access[m];
       cmpl_irq[slot] = c.irq;
-      // The earliest halting job in ring order is kept
-      if (c.halt && !halted) begin
+      // At most one job halts before RESUME, and HALT names it
+      if (c.halt) begin
+        check(!halted, "halting report sent while halted");
         halted = 1;
         halt_idx = cq_ci + 5'(slot_offset(slot));
         halt_cycle = vif.cycle;
-      end else if (c.halt && slot_offset(slot) < int'(ahead(halt_idx))) begin
-        halt_idx = cq_ci + 5'(slot_offset(slot));
       end
     endfunction
 
@@ -526,7 +525,7 @@ package csr_tb_pkg;
         void'(forced.pop_front());
       end else if (!hold_reports && inflight.size() != 0 && $urandom_range(99, 0) < report_pct) begin
         pick = reverse_order ? inflight.size() - 1 : $urandom_range(inflight.size() - 1, 0);
-        halt = ($urandom_range(99, 0) < halt_pct) && !model.resume_pending
+        halt = ($urandom_range(99, 0) < halt_pct) && !model.halted && !model.resume_pending
             && !model.ci_write_pending;
       end
       if (pick >= 0) begin

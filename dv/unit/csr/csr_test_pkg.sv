@@ -625,13 +625,13 @@ package csr_test_pkg;
       rd(A_STATUS);
       rd(A_DISPATCH_IDX);
 
-      // Jobs dispatched before the halt halt too, and the earliest in ring order is kept
-      stub.forced.push_back('{slot: slot_of(ci + 5'd2), halt: 1});
+      // Jobs dispatched before the halt report without a halt, and HALT keeps its job
+      stub.forced.push_back('{slot: slot_of(ci + 5'd2), halt: 0});
       repeat (3) @(negedge vif.clk);
       rd(A_HALT);
-      stub.forced.push_back('{slot: slot_of(ci), halt: 1});
+      stub.forced.push_back('{slot: slot_of(ci), halt: 0});
       repeat (3) @(negedge vif.clk);
-      model.check(model.halt_idx == ci, "earliest halting job kept");
+      model.check(model.halted && model.halt_idx == ci + 5'd1, "halting job kept");
       rd(A_HALT);
       rd(A_CQ_PI);
       wr(A_RESUME, 32'h0);
