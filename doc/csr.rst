@@ -4,18 +4,22 @@ stn_csr
 ``stn_csr`` is the host side of the block. It holds the registers of the
 interface note, keeps the 16 descriptor slots in one single-port RAM, hands
 the next descriptor to ``stn_sched`` and posts job reports to the completion
-queue in ring order. It is split into two modules:
+queue in ring order. It is split into three modules:
 
 * ``stn_csr_axil`` runs the AXI4-Lite channels and presents one write and one
   read request at a time.
-* ``stn_csr`` decodes the requests, applies the ring rules, fetches and parses
-  descriptors, stores completions and drives the interrupt.
+* ``stn_csr_desc`` holds the ring RAM, gives its port to the host or to the
+  fetch, and parses the fetched words into the descriptor on offer.
+* ``stn_csr`` decodes the requests, applies the ring rules, sequences the
+  fetch, stores completions, keeps the halt and drives the interrupt.
 
 .. code-block:: text
 
    AXI4-Lite --> stn_csr_axil --wr/rd--> register file, ring rules
                                             |            |
-                       ring RAM 256 x 32 <--+-- fetch --> desc_r --> o_desc
+                                            |       fetch sequencer
+                                            v            v
+                     stn_csr_desc:  ring RAM 256 x 32 --> desc_r --> o_desc
                                                                    (stn_sched)
    i_cmpl --> completion lanes 14 x (16 x 32) --> host reads
           \-> slot state --> CQ_PI, IRQ_STATUS --> o_irq
@@ -100,22 +104,24 @@ Interrupt and halt
 ``CQ_CI`` up to ``CQ_PI``. ``o_irq`` is its AND with ``IRQ_ENABLE``, taken
 through a register, so it follows a change of the indices one cycle later.
 
+A halting report sets the halt and loads ``HALT`` with the job's ring index.
+``stn_sched`` takes no descriptor while a job that can still halt is in
+flight, so at most one halting report arrives before ``RESUME``. We keep no
+comparison between halted jobs, and ``a_one_halt`` stops simulation on a
+halting report that arrives while halted.
+
 Where the interface note leaves the order free, we chose:
 
 * A halting report in the same cycle as a ``RESUME`` write wins, so dispatch
   stays halted and ``HALT`` names the new job.
-* Jobs dispatched before the halt keep running and can halt as well, in any
-  order. ``HALT`` names the earliest of them in ring order, counted from
-  ``CQ_CI``, until ``RESUME`` is written.
 * A read and a write are both pending only once the write has its address and
   its data. A read that arrives while the write still waits for its data can
   be served first.
 
-Note that one ``RESUME`` releases every halt reported before it, including
-that of a job whose completion is not posted yet. Software sees every halting
-job if it writes ``RESUME`` only after ``CQ_PI`` has reached ``DISPATCH_IDX``
-and it has read every posted completion, because nothing is dispatched while
-halted.
+Note that a ``RESUME`` also releases a halt whose completion is not posted
+yet. Software sees the halting job if it writes ``RESUME`` only after
+``CQ_PI`` has reached ``DISPATCH_IDX`` and it has read every posted
+completion, because nothing is dispatched while halted.
 
 Reset
 -----
@@ -123,7 +129,10 @@ Reset
 Every READY and VALID output, ``o_cmpl_ready``, ``o_desc_valid`` and
 ``o_irq`` is ANDed with ``i_rst_n``, so they are low from the first cycle of
 the reset, before the flops have been reset. The first access after reset is
-accepted in that cycle. The ring RAM and the completion lanes are not reset.
+accepted in that cycle. The control registers of the read path (source, error
+flag and completion lane of a pending read) and the response codes are reset
+as well. The ring RAM, the completion lanes, the parsed descriptor and the
+data registers of both host channels are not reset.
 
 Assertions
 ----------
@@ -154,7 +163,14 @@ assertion                            property
                                      halted
 ``a_no_accept_with_halt``            no handshake in the cycle of a halting
                                      report
+``a_one_halt``                       no halting report while halted
 ``a_write_first``                    no read issued while a write waits
+``stn_csr_desc.a_one_port_user``     host read and write of the ring RAM never
+                                     meet
+``stn_csr_desc.a_issue_when_asked``  the RAM port goes to the fetch only when
+                                     the fetch asks for it
+``stn_csr_desc.a_idle_after_reset``  no fetched word is captured in the first
+                                     cycle after reset
 ==================================== ==========================================
 
 Verification
@@ -164,9 +180,10 @@ The unit test (``make test-csr``) runs a class-based testbench in Verilator
 with assertions on, ``+verilator+rand+reset+2`` and seeds 1, 2 and 3. Its
 model holds the register rules of the interface note. A scheduler stand-in
 accepts descriptors after random delays and reports them out of order, with
-random contents, statuses and halt flags. Where the model cannot know the
-cycle a report is posted, it checks ``CQ_PI``, ``STATUS``, ``IRQ_STATUS`` and
-``o_irq`` against the range of values that the reports seen so far allow.
+random contents, statuses and halt flags, and sends a halting report only
+while dispatch is not halted. Where the model cannot know the cycle a report
+is posted, it checks ``CQ_PI``, ``STATUS``, ``IRQ_STATUS`` and ``o_irq``
+against the range of values that the reports seen so far allow.
 
 The directed parts cover the first cycle after reset, reset values, SLVERR
 and ownership, write strobes, 16 reports in reverse order on consecutive
@@ -174,7 +191,9 @@ cycles, a completion read that meets its report, the interrupt bits,
 halt and resume, a write and a read in one cycle, and a reset with a full
 ring and accesses in flight. A random phase of 1,500 host operations with two
 further resets follows. A negative run reports one job twice and passes only
-if ``a_report_once`` fires.
+if ``a_report_once`` fires. A copy of the test in which the halt section sends
+a second halting report before ``RESUME`` stopped on ``a_one_halt`` in the
+cycle of that report.
 
 ``make check-csr-header``, which ``make test-csr`` runs first, reads the
 offsets and enumerations of ``stn_pkg`` and the tables of the interface note
@@ -185,8 +204,8 @@ with ``dv/unit/csr/check_header.py``, and the C compiler checks every macro of
 run                    result
 ====================== ======================================================
 header check           823 passed, 0 failed
-seed 1                 44,686 passed, 0 failed
-seed 2                 41,871 passed, 0 failed
-seed 3                 48,268 passed, 0 failed
+seed 1                 47,518 passed, 0 failed
+seed 2                 53,030 passed, 0 failed
+seed 3                 50,314 passed, 0 failed
 negative run           assertion fired, passed
 ====================== ======================================================

@@ -192,17 +192,17 @@ bits set, and no later job starts until the host writes ``RESUME``. Writing
 ``RESUME`` while not halted has no effect, and a read of ``RESUME`` returns
 zero.
 
-Jobs dispatched before the halt run on, so several jobs can halt dispatch
-before the host resumes it. ``HALT`` names the earliest of them in ring order,
-and one ``RESUME`` write resumes dispatch. The write takes effect in the
-cycle after the later of its AW and W handshakes. A halting completion that
-arrives in that cycle or later keeps dispatch halted, and one that arrived
-earlier is released by the write. At the ports, the completion of the oldest
+No job is dispatched behind a job that can still halt dispatch, so at most
+one job halts before the host resumes dispatch, and ``HALT`` names it. One
+``RESUME`` write resumes dispatch. The write takes effect in the cycle after
+the later of its AW and W handshakes. A halting completion that arrives in
+that cycle or later keeps dispatch halted, and one that arrived earlier is
+released by the write. At the ports, the completion of the oldest
 unposted job arrives three cycles before the rise of ``o_irq`` that its
 posting causes (with its interrupt bit and ``IRQ_ENABLE`` set), so a
 ``RESUME`` whose later handshake comes four or more cycles before that rise
 leaves dispatch halted, and one that comes later releases it. Software should write
-``RESUME`` only after ``CQ_PI`` has reached ``DISPATCH_IDX`` and every halted
+``RESUME`` only after ``CQ_PI`` has reached ``DISPATCH_IDX`` and the halted
 job has been read.
 
 Descriptor
