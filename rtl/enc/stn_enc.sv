@@ -16,7 +16,6 @@ module stn_enc
     output logic                                    o_busy,
     output logic                                    o_done,
     output status_e                                 o_status,
-    output logic                                    o_first_fetch,
 
     // INFORMATION-BIT READ STREAM
     output logic                   o_rd_cmd_valid,
@@ -266,7 +265,6 @@ module stn_enc
   assign o_rd_cmd_valid = rd_cmd_valid_r && i_rst_n;
   assign o_rd_cmd_addr  = job_r.in_addr;
   assign o_rd_cmd_bytes = (DMA_BYTES_W'(job_r.k) - DMA_BYTES_W'(job_r.f) + DMA_BYTES_W'(7)) >> 3;
-  assign o_first_fetch  = o_rd_cmd_valid && i_rd_cmd_ready;
   assign o_wr_cmd_valid = wr_cmd_valid_r && i_rst_n;
   assign o_wr_cmd_addr  = job_r.out_addr;
   assign o_wr_cmd_bytes = DMA_BYTES_W'(((E_W + 1)'(job_r.e) + (E_W + 1)'(7)) >> 3);

@@ -17,7 +17,6 @@ module stn_ratedm
     output logic                                    o_done,
     output status_e                                 o_status,
     output logic                                    o_sb_write_issued,
-    output logic                                    o_first_fetch,
 
     // LLR READ STREAM
     output logic                   o_llr_cmd_valid,
@@ -372,7 +371,6 @@ module stn_ratedm
   assign o_llr_cmd_addr = llr_addr_r;
   assign o_llr_cmd_bytes = DMA_BYTES_W'(e_r);
   assign o_llr_abort = i_rst_n && stop_r && llr_live_r && !llr_abort_sent_r && !i_llr_done;
-  assign o_first_fetch = llr_accept;
 
   // SOFT-BUFFER WRITE STREAM
   // Part [k0, Ncb) goes first, then [0, k0), each as one command

@@ -22,7 +22,7 @@ module stn_sched
     output desc_t   o_load_desc,
     input  logic    i_load_done,
     input  status_e i_load_status,
-    input  logic    i_load_first_fetch,
+    input  logic    i_load_ar_start,
     input  logic    i_load_busy,
 
     // COLUMN TABLE AND ENCODER
@@ -32,7 +32,7 @@ module stn_sched
     output desc_t                                   o_enc_desc,
     input  logic                                    i_enc_done,
     input  status_e                                 i_enc_status,
-    input  logic                                    i_enc_first_fetch,
+    input  logic                                    i_enc_ar_start,
     input  logic                                    i_enc_busy,
 
     // QPP GENERATOR
@@ -90,42 +90,42 @@ module stn_sched
     output logic                    o_siso_esd_read,
 
     // STOPPING UNIT
-    output logic                                      o_stop_hd_valid,
-    output logic                                      o_stop_hd_buf,
-    output logic         [     ROW_W-1:0]             o_stop_hd_row,
-    output logic         [     LANES-1:0][BANK_W-1:0] o_stop_hd_bank,
-    output logic         [     LANES-1:0]             o_stop_hd_bit,
-    output logic         [     LANES-1:0]             o_stop_hd_changed,
-    input  logic         [           1:0]             i_stop_buf_free,
-    output logic                                      o_stop_alloc,
-    output logic                                      o_stop_alloc_buf,
-    output logic                                      o_stop_abort_done,
-    output logic                                      o_stop_abort_buf,
-    output logic                                      o_stop_hi_done,
-    output logic                                      o_stop_hi_buf,
-    output logic         [    HALF_W-1:0]             o_stop_hi_h,
-    output logic         [       K_W-1:0]             o_stop_k,
-    output logic         [       K_W-1:0]             o_stop_f,
-    output logic         [ CRC_LEN_W-1:0]             o_stop_crc_len,
-    output logic         [   CRC_MAX-1:0]             o_stop_crc_poly,
-    output logic                                      o_stop_crc_stop,
-    output logic         [    SIGN_W-1:0]             o_stop_sign_count,
-    output logic         [    ITER_W-1:0]             o_stop_iter_limit,
-    input  logic                                      i_stop_verdict_valid,
-    input  logic         [    HALF_W-1:0]             i_stop_verdict_h,
-    input  logic                                      i_stop_verdict_buf,
-    input  stop_reason_e                              i_stop_verdict_stop,
-    input  crc_result_e                               i_stop_verdict_crc,
-    input  logic                                      i_stop_sign_due,
-    output logic                                      o_stop_out_start,
-    output logic                                      o_stop_out_buf,
-    output logic         [       K_W-1:0]             o_stop_out_k,
-    output logic         [       K_W-1:0]             o_stop_out_f,
-    input  logic                                      i_stop_out_valid,
-    output logic                                      o_stop_out_ready,
-    input  logic         [AXI_DATA_W-1:0]             i_stop_out_data,
-    input  logic                                      i_stop_out_last,
-    input  logic                                      i_stop_out_done,
+    output logic                                        o_stop_hd_valid,
+    output logic                                        o_stop_hd_buf,
+    output logic         [       ROW_W-1:0]             o_stop_hd_row,
+    output logic         [       LANES-1:0][BANK_W-1:0] o_stop_hd_bank,
+    output logic         [       LANES-1:0]             o_stop_hd_bit,
+    output logic         [       LANES-1:0]             o_stop_hd_changed,
+    input  logic         [HARD_BUFFERS-1:0]             i_stop_buf_free,
+    output logic                                        o_stop_alloc,
+    output logic                                        o_stop_alloc_buf,
+    output logic                                        o_stop_abort_done,
+    output logic                                        o_stop_abort_buf,
+    output logic                                        o_stop_hi_done,
+    output logic                                        o_stop_hi_buf,
+    output logic         [      HALF_W-1:0]             o_stop_hi_h,
+    output logic         [         K_W-1:0]             o_stop_k,
+    output logic         [         K_W-1:0]             o_stop_f,
+    output logic         [   CRC_LEN_W-1:0]             o_stop_crc_len,
+    output logic         [     CRC_MAX-1:0]             o_stop_crc_poly,
+    output logic                                        o_stop_crc_stop,
+    output logic         [      SIGN_W-1:0]             o_stop_sign_count,
+    output logic         [      ITER_W-1:0]             o_stop_iter_limit,
+    input  logic                                        i_stop_verdict_valid,
+    input  logic         [      HALF_W-1:0]             i_stop_verdict_h,
+    input  logic                                        i_stop_verdict_buf,
+    input  stop_reason_e                                i_stop_verdict_stop,
+    input  crc_result_e                                 i_stop_verdict_crc,
+    input  logic                                        i_stop_sign_due,
+    output logic                                        o_stop_out_start,
+    output logic                                        o_stop_out_buf,
+    output logic         [         K_W-1:0]             o_stop_out_k,
+    output logic         [         K_W-1:0]             o_stop_out_f,
+    input  logic                                        i_stop_out_valid,
+    output logic                                        o_stop_out_ready,
+    input  logic         [  AXI_DATA_W-1:0]             i_stop_out_data,
+    input  logic                                        i_stop_out_last,
+    input  logic                                        i_stop_out_done,
 
     // DECODED-BIT WRITE STREAM
     output logic                   o_dec_cmd_valid,
@@ -147,9 +147,10 @@ module stn_sched
   localparam int unsigned SOURCE_LOAD = 1;
   localparam int unsigned SOURCE_DISPATCH = 2;
   localparam int unsigned SOURCE_ENCODE = 3;
+  localparam int unsigned POST_DELAY = 3;  // report grant to the first cycle CQ_PI counts it
 
   // CYCLE COUNT
-  logic [31:0] now_r;
+  logic [CYCLE_W-1:0] now_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -222,7 +223,7 @@ module stn_sched
       .o_desc        (o_enc_desc),
       .i_done        (i_enc_done),
       .i_status      (i_enc_status),
-      .i_first_fetch (i_enc_first_fetch),
+      .i_ar_start    (i_enc_ar_start),
       .i_busy        (i_enc_busy),
       .o_clk_en      (o_enc_clk_en),
       .o_report_valid(report_valid[SOURCE_ENCODE]),
@@ -247,7 +248,7 @@ module stn_sched
       .o_set         (o_llr_load_set),
       .i_done        (i_load_done),
       .i_status      (i_load_status),
-      .i_first_fetch (i_load_first_fetch),
+      .i_ar_start    (i_load_ar_start),
       .i_busy        (i_load_busy),
       .o_clk_en      (o_ratedm_clk_en),
       .o_loaded_valid(loaded_valid),
@@ -389,7 +390,7 @@ module stn_sched
   // One report a cycle, held in a register, the lowest source first
   logic report_valid_r;
   report_t report_r;
-  logic [31:0] cycles_r;
+  logic [CYCLE_W-1:0] cycles_r;
   logic report_load;
   logic [SOURCES-1:0] grant;
 
@@ -409,17 +410,20 @@ module stn_sched
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       report_valid_r <= 1'b0;
-    end else if (report_load) begin
-      report_valid_r <= |grant;
-    end
-  end
-
-  // The count is taken one cycle ahead, so it ends in the cycle the report is offered
-  always_ff @(posedge i_clk) begin
-    for (int unsigned s = 0; s < SOURCES; s++) begin
-      if (grant[s]) begin
-        report_r <= report[s];
-        cycles_r <= report[s].info.fetched ? now_r - report[s].info.start + 1'b1 : '0;
+      report_r       <= '0;
+      cycles_r       <= '0;
+    end else begin
+      if (report_load) begin
+        report_valid_r <= |grant;
+      end
+      // The count is taken at the grant, POST_DELAY cycles before stn_csr posts the report of
+      // an oldest job, so it ends in the cycle before the o_irq rise that the posting causes
+      for (int unsigned s = 0; s < SOURCES; s++) begin
+        if (grant[s]) begin
+          report_r <= report[s];
+          cycles_r <= report[s].info.fetched ?
+              now_r - report[s].info.start + CYCLE_W'(POST_DELAY) : '0;
+        end
       end
     end
   end
@@ -503,7 +507,7 @@ module stn_sched
 
   // Each report carries the tag, interrupt bit and kind of the job taken for its slot, and
   // only the newest job may halt dispatch
-  logic [RING_SLOTS-1:0][31:0] taken_tag_r;
+  logic [RING_SLOTS-1:0][TAG_W-1:0] taken_tag_r;
   logic [RING_SLOTS-1:0] taken_irq_r;
   logic [RING_SLOTS-1:0] taken_encode_r;
   logic [SLOT_W-1:0] newest_slot_r;
@@ -567,11 +571,17 @@ module stn_sched
   // half-iteration, the half-iterations waiting for a verdict, and the output buffer claimed
   // by a stopping verdict until its read-out ends. Each buffer has at most one owner, and it
   // has one exactly when it is not free.
-  logic [1:0] sweep_valid_r;
-  logic [1:0] sweep_buf_r;
-  logic [1:0] claimed_r;
+  localparam int unsigned SWEEP_ENTRIES = 2;
+  localparam int unsigned OWNER_KINDS = 3;
+  localparam int unsigned OWNER_RUN = 0;
+  localparam int unsigned OWNER_SWEEP = 1;
+  localparam int unsigned OWNER_OUTPUT = 2;
+
+  logic [SWEEP_ENTRIES-1:0] sweep_valid_r;
+  logic [SWEEP_ENTRIES-1:0] sweep_buf_r;
+  logic [HARD_BUFFERS-1:0] claimed_r;
   logic verdict_stops;
-  logic [1:0][2:0] hard_owner;
+  logic [HARD_BUFFERS-1:0][OWNER_KINDS-1:0] hard_owner;
 
   assign verdict_stops = i_stop_verdict_valid && (i_stop_verdict_stop != STOP_NONE);
 
@@ -606,11 +616,11 @@ module stn_sched
     end
   end
 
-  for (genvar b = 0; b < 2; b++) begin : g_hard_owner
-    assign hard_owner[b][0] = siso_clk_en && (o_stop_hd_buf == 1'(b));
-    assign hard_owner[b][1] = (sweep_valid_r[0] && sweep_buf_r[0] == 1'(b)) ||
+  for (genvar b = 0; b < HARD_BUFFERS; b++) begin : g_hard_owner
+    assign hard_owner[b][OWNER_RUN] = siso_clk_en && (o_stop_hd_buf == 1'(b));
+    assign hard_owner[b][OWNER_SWEEP] = (sweep_valid_r[0] && sweep_buf_r[0] == 1'(b)) ||
         (sweep_valid_r[1] && sweep_buf_r[1] == 1'(b));
-    assign hard_owner[b][2] = claimed_r[b];
+    assign hard_owner[b][OWNER_OUTPUT] = claimed_r[b];
 
     a_hard_one_owner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -648,7 +658,7 @@ module stn_sched
   a_abort_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_stop_abort_done |-> running_r && running_buf_r == o_stop_abort_buf &&
-      hard_owner[o_stop_abort_buf][0]);
+      hard_owner[o_stop_abort_buf][OWNER_RUN]);
 
   a_verdict_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -667,7 +677,7 @@ module stn_sched
 
   a_quiet_after_reset :
   assert property (@(posedge i_clk) i_rst_n && in_reset_r |->
-      !report_valid_r && !running_r && hard_owner == '0 && i_stop_buf_free == 2'b11);
+      !report_valid_r && !running_r && hard_owner == '0 && i_stop_buf_free == '1);
 
   // At most one job in each stage, and a stage takes a job only when empty
   a_stage_slots_distinct :

@@ -72,33 +72,33 @@ module stn_sched_decode
     output logic                    o_siso_esd_read,
 
     // STOPPING UNIT
-    output logic                                     o_stop_hd_valid,
-    output logic                                     o_stop_hd_buf,
-    output logic         [    ROW_W-1:0]             o_stop_hd_row,
-    output logic         [    LANES-1:0][BANK_W-1:0] o_stop_hd_bank,
-    output logic         [    LANES-1:0]             o_stop_hd_bit,
-    output logic         [    LANES-1:0]             o_stop_hd_changed,
-    input  logic         [          1:0]             i_stop_buf_free,
-    output logic                                     o_stop_alloc,
-    output logic                                     o_stop_alloc_buf,
-    output logic                                     o_stop_abort_done,
-    output logic                                     o_stop_abort_buf,
-    output logic                                     o_stop_hi_done,
-    output logic                                     o_stop_hi_buf,
-    output logic         [   HALF_W-1:0]             o_stop_hi_h,
-    output logic         [      K_W-1:0]             o_stop_k,
-    output logic         [      K_W-1:0]             o_stop_f,
-    output logic         [CRC_LEN_W-1:0]             o_stop_crc_len,
-    output logic         [  CRC_MAX-1:0]             o_stop_crc_poly,
-    output logic                                     o_stop_crc_stop,
-    output logic         [   SIGN_W-1:0]             o_stop_sign_count,
-    output logic         [   ITER_W-1:0]             o_stop_iter_limit,
-    input  logic                                     i_stop_verdict_valid,
-    input  logic         [   HALF_W-1:0]             i_stop_verdict_h,
-    input  logic                                     i_stop_verdict_buf,
-    input  stop_reason_e                             i_stop_verdict_stop,
-    input  crc_result_e                              i_stop_verdict_crc,
-    input  logic                                     i_stop_sign_due,
+    output logic                                        o_stop_hd_valid,
+    output logic                                        o_stop_hd_buf,
+    output logic         [       ROW_W-1:0]             o_stop_hd_row,
+    output logic         [       LANES-1:0][BANK_W-1:0] o_stop_hd_bank,
+    output logic         [       LANES-1:0]             o_stop_hd_bit,
+    output logic         [       LANES-1:0]             o_stop_hd_changed,
+    input  logic         [HARD_BUFFERS-1:0]             i_stop_buf_free,
+    output logic                                        o_stop_alloc,
+    output logic                                        o_stop_alloc_buf,
+    output logic                                        o_stop_abort_done,
+    output logic                                        o_stop_abort_buf,
+    output logic                                        o_stop_hi_done,
+    output logic                                        o_stop_hi_buf,
+    output logic         [      HALF_W-1:0]             o_stop_hi_h,
+    output logic         [         K_W-1:0]             o_stop_k,
+    output logic         [         K_W-1:0]             o_stop_f,
+    output logic         [   CRC_LEN_W-1:0]             o_stop_crc_len,
+    output logic         [     CRC_MAX-1:0]             o_stop_crc_poly,
+    output logic                                        o_stop_crc_stop,
+    output logic         [      SIGN_W-1:0]             o_stop_sign_count,
+    output logic         [      ITER_W-1:0]             o_stop_iter_limit,
+    input  logic                                        i_stop_verdict_valid,
+    input  logic         [      HALF_W-1:0]             i_stop_verdict_h,
+    input  logic                                        i_stop_verdict_buf,
+    input  stop_reason_e                                i_stop_verdict_stop,
+    input  crc_result_e                                 i_stop_verdict_crc,
+    input  logic                                        i_stop_sign_due,
 
     // DECODED JOB TOWARD THE OUTPUT STAGE
     output logic      o_out_valid,
@@ -109,6 +109,9 @@ module stn_sched_decode
 
   localparam int unsigned INFLIGHT_W = 3;  // LLR reads between request and data
   localparam int unsigned HI_EST_W = SEG_W + 1;
+  localparam logic [SEG_W-1:0] LAST_LEFT = SEG_W'(1);  // one stage left to read or output
+  localparam logic [HALF_W-1:0] FIRST_HALF = HALF_W'(1);
+  localparam logic [HALF_W-1:0] FIRST_DEC_HALVES = HALF_W'(2);  // both decoders once
 
   typedef enum logic [2:0] {
     DEC_IDLE,
@@ -335,13 +338,24 @@ module stn_sched_decode
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      job_r <= i_job;
+      job_r  <= i_job;
       info_r <= i_info;
-      seg_len_r <= SEG_W'(i_job.k >> 2);
+    end
+  end
+
+  // Lengths and limits that sequence the job
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seg_len_r        <= '0;
+      limit_h_r        <= '0;
+      hi_estimate_r    <= '0;
+      sweep_estimate_r <= '0;
+    end else if (take) begin
+      seg_len_r <= SEG_W'(i_job.k >> LANE_SHIFT);
       limit_h_r <= {i_job.iter_limit, 1'b0};
-      hi_estimate_r <= HI_EST_W'(i_job.k >> 2) + HI_EST_W'(HI_OVERHEAD);
+      hi_estimate_r <= HI_EST_W'(i_job.k >> LANE_SHIFT) + HI_EST_W'(HI_OVERHEAD);
       sweep_estimate_r <= (i_job.crc_len == '0) ? K_W'(SWEEP_OVERHEAD) :
-          (i_job.k >> 3) + K_W'(SWEEP_OVERHEAD);
+          (i_job.k >> SWEEP_RATE_SHIFT) + K_W'(SWEEP_OVERHEAD);
     end
   end
 
@@ -349,17 +363,18 @@ module stn_sched_decode
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       verdict_valid_r <= 1'b0;
+      verdict_h_r     <= '0;
+      verdict_buf_r   <= 1'b0;
+      verdict_stop_r  <= STOP_NONE;
+      verdict_crc_r   <= CRC_NOT_CHECKED;
     end else begin
       verdict_valid_r <= i_stop_verdict_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_stop_verdict_valid) begin
-      verdict_h_r    <= i_stop_verdict_h;
-      verdict_buf_r  <= i_stop_verdict_buf;
-      verdict_stop_r <= i_stop_verdict_stop;
-      verdict_crc_r  <= i_stop_verdict_crc;
+      if (i_stop_verdict_valid) begin
+        verdict_h_r    <= i_stop_verdict_h;
+        verdict_buf_r  <= i_stop_verdict_buf;
+        verdict_stop_r <= i_stop_verdict_stop;
+        verdict_crc_r  <= i_stop_verdict_crc;
+      end
     end
   end
 
@@ -367,7 +382,7 @@ module stn_sched_decode
   // The stopping verdict names the output buffer. A fault keeps any buffer that a verdict has
   // already claimed, so that the output stage can release it.
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (!i_rst_n || take) begin
       result_status_r  <= STATUS_OK;
       result_has_buf_r <= 1'b0;
     end else begin
@@ -381,7 +396,12 @@ module stn_sched_decode
   end
 
   always_ff @(posedge i_clk) begin
-    if (verdict_ends && !result_has_buf_r) begin
+    if (!i_rst_n) begin
+      result_buf_r  <= 1'b0;
+      result_stop_r <= STOP_NONE;
+      result_crc_r  <= CRC_NOT_CHECKED;
+      result_h_r    <= '0;
+    end else if (verdict_ends && !result_has_buf_r) begin
       result_buf_r  <= verdict_buf_r;
       result_stop_r <= verdict_stop_r;
       result_crc_r  <= verdict_crc_r;
@@ -417,9 +437,9 @@ module stn_sched_decode
   assign o_qpp_f2 = job_r.f2;
   assign o_qpp_interleave = dec;
   assign o_qpp_fwd_start = start;
-  assign o_qpp_fwd_step = reading && !abort && (rd_left_r != SEG_W'(1));
+  assign o_qpp_fwd_step = reading && !abort && (rd_left_r != LAST_LEFT);
   assign o_qpp_bwd_start = start;
-  assign o_qpp_bwd_step = out_fire && !abort && (out_left_r != SEG_W'(1));
+  assign o_qpp_bwd_step = out_fire && !abort && (out_left_r != LAST_LEFT);
 
   // LLR READS
   assign o_llr_dec_set = set_r;
@@ -437,8 +457,8 @@ module stn_sched_decode
   assign o_siso_seg_len = seg_len_r;
   assign o_siso_start = start;
   assign o_siso_dec = dec;
-  assign o_siso_first_job = (h_r == HALF_W'(1));
-  assign o_siso_first_dec = (h_r <= HALF_W'(2));
+  assign o_siso_first_job = (h_r == FIRST_HALF);
+  assign o_siso_first_dec = (h_r <= FIRST_DEC_HALVES);
 
   // Decisions from h = 2S - 1 on, decided-state reads from h = 2S + 1 on
   logic [HALF_W:0] esd_h;

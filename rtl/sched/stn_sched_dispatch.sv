@@ -67,10 +67,14 @@ module stn_sched_dispatch
 
   // GEOMETRY
   assign kpi = kpi_of(desc_r.k);
-  assign dummies = kpi - (K_W + 1)'(desc_r.k) - (K_W + 1)'(4);
+  assign dummies = kpi - (K_W + 1)'(desc_r.k) - (K_W + 1)'(TAIL_BITS);
 
   always_ff @(posedge i_clk) begin
-    if (state_r == DISP_GEOMETRY) begin
+    if (!i_rst_n) begin
+      kpi_r   <= '0;
+      kw_r    <= '0;
+      nulls_r <= '0;
+    end else if (state_r == DISP_GEOMETRY) begin
       kpi_r   <= CB_W'(kpi);
       kw_r    <= CB_W'(kpi) + CB_W'({kpi, 1'b0});
       nulls_r <= SUM_W'(dummies) + SUM_W'({dummies, 1'b0}) + SUM_W'({desc_r.f, 1'b0});
@@ -89,7 +93,9 @@ module stn_sched_dispatch
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == DISP_GEOMETRY) begin
+    if (!i_rst_n) begin
+      perm_ok_r <= 1'b0;
+    end else if (state_r == DISP_GEOMETRY) begin
       perm_ok_r <= &perm_seen;
     end
   end
@@ -122,7 +128,7 @@ module stn_sched_dispatch
     if (desc_r.crc_len > CRC_LEN_W'(CRC_MAX)) begin
       param_ok = 1'b0;
     end
-    if (desc_r.ext_scale == '0 || desc_r.ext_scale > SCALE_W'(16)) begin
+    if (desc_r.ext_scale == '0 || desc_r.ext_scale > SCALE_W'(SCALE_MAX)) begin
       param_ok = 1'b0;
     end
     if (desc_r.ncb < kpi_r || desc_r.ncb > kw_r) begin

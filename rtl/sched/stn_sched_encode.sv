@@ -7,18 +7,18 @@ module stn_sched_encode
     input logic i_rst_n,
 
     // CHECKED ENCODE JOB FROM DISPATCH
-    input  logic               i_job_valid,
-    output logic               o_job_ready,
-    input  desc_t              i_job,
-    input  logic  [SLOT_W-1:0] i_job_slot,
-    input  logic  [      31:0] i_now,
+    input  logic                i_job_valid,
+    output logic                o_job_ready,
+    input  desc_t               i_job,
+    input  logic  [ SLOT_W-1:0] i_job_slot,
+    input  logic  [CYCLE_W-1:0] i_now,
 
     // ENCODER
     output logic    o_start,
     output desc_t   o_desc,
     input  logic    i_done,
     input  status_e i_status,
-    input  logic    i_first_fetch,
+    input  logic    i_ar_start,  // a burst of the encoder read stream is first on ARVALID
     input  logic    i_busy,
     output logic    o_clk_en,
 
@@ -41,7 +41,7 @@ module stn_sched_encode
   logic start_r;
   logic clk_en_r;
   logic fetched_r;
-  logic [31:0] stamp_r;
+  logic [CYCLE_W-1:0] stamp_r;
   status_e status_r;
   job_info_t info;
   logic take;
@@ -77,14 +77,20 @@ module stn_sched_encode
       start_r   <= 1'b0;
       clk_en_r  <= 1'b0;
       fetched_r <= 1'b0;
+      stamp_r   <= '0;
+      status_r  <= STATUS_OK;
     end else begin
       state_r  <= state_nxt;
       start_r  <= take;
       clk_en_r <= (state_nxt == ENCODE_RUN);
       if (take) begin
         fetched_r <= 1'b0;
-      end else if (i_first_fetch) begin
+      end else if (i_ar_start && !fetched_r) begin
         fetched_r <= 1'b1;
+        stamp_r   <= i_now;
+      end
+      if (i_done) begin
+        status_r <= i_status;
       end
     end
   end
@@ -93,12 +99,6 @@ module stn_sched_encode
     if (take) begin
       desc_r <= i_job;
       slot_r <= i_job_slot;
-    end
-    if (i_first_fetch) begin
-      stamp_r <= i_now;
-    end
-    if (i_done) begin
-      status_r <= i_status;
     end
   end
 
@@ -134,8 +134,9 @@ module stn_sched_encode
   a_done_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> state_r == ENCODE_RUN);
 
-  a_fetch_while_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first_fetch |-> state_r == ENCODE_RUN);
+  // The encoder takes its read done before its own done, so no burst of an earlier job is left
+  a_ar_start_while_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ar_start |-> state_r == ENCODE_RUN);
 
   a_encode_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,10 +13,10 @@ module stn_sched_load
     input  logic  [SLOT_W-1:0] i_job_slot,
 
     // DECODE PROGRESS
-    input logic              i_decode_busy,
-    input logic [LEFT_W-1:0] i_decode_left,
-    input logic              i_decode_set,
-    input logic [      31:0] i_now,
+    input logic               i_decode_busy,
+    input logic [ LEFT_W-1:0] i_decode_left,
+    input logic               i_decode_set,
+    input logic [CYCLE_W-1:0] i_now,
 
     // RATE RECOVERY
     output logic    o_start,
@@ -24,7 +24,7 @@ module stn_sched_load
     output logic    o_set,
     input  logic    i_done,
     input  status_e i_status,
-    input  logic    i_first_fetch,
+    input  logic    i_ar_start,  // a burst of the LLR read stream is first on ARVALID
     input  logic    i_busy,
     output logic    o_clk_en,
 
@@ -65,7 +65,7 @@ module stn_sched_load
   logic start_r;
   logic clk_en_r;
   logic fetched_r;
-  logic [31:0] stamp_r;
+  logic [CYCLE_W-1:0] stamp_r;
   status_e status_r;
   job_info_t info;
   logic take;
@@ -119,6 +119,8 @@ module stn_sched_load
       start_r          <= 1'b0;
       clk_en_r         <= 1'b0;
       fetched_r        <= 1'b0;
+      stamp_r          <= '0;
+      status_r         <= STATUS_OK;
     end else begin
       state_r <= state_nxt;
       estimate_valid_r <= (state_r == LOAD_WAIT);
@@ -127,8 +129,12 @@ module stn_sched_load
       if (go) begin
         set_r     <= !i_decode_set;
         fetched_r <= 1'b0;
-      end else if (i_first_fetch) begin
+      end else if (i_ar_start && !fetched_r) begin
         fetched_r <= 1'b1;
+        stamp_r   <= i_now;
+      end
+      if (i_done) begin
+        status_r <= i_status;
       end
     end
   end
@@ -141,7 +147,7 @@ module stn_sched_load
     margin = '0;
     for (int unsigned bit_index = 0; bit_index < MARGIN_W; bit_index++) begin
       if (margin_r[bit_index]) begin
-        margin = margin + (base_r >> (4 - bit_index));
+        margin = margin + (base_r >> (MARGIN_SHIFT - bit_index));
       end
     end
   end
@@ -152,14 +158,16 @@ module stn_sched_load
     end else if (i_done && i_status == STATUS_OK) begin
       if (run_cycles_r > estimate_r) begin
         margin_r <= (margin_r == '1) ? margin_r : margin_r + 1'b1;
-      end else if (run_cycles_r + (base_r >> 4) < estimate_r) begin
+      end else if (run_cycles_r + (base_r >> MARGIN_SHIFT) < estimate_r) begin
         margin_r <= (margin_r == '0) ? margin_r : margin_r - 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == LOAD_WAIT) begin
+    if (!i_rst_n) begin
+      estimate_r <= '0;
+    end else if (state_r == LOAD_WAIT) begin
       estimate_r <= base_r + margin;
     end
   end
@@ -176,13 +184,14 @@ module stn_sched_load
     if (take) begin
       desc_r <= i_job;
       slot_r <= i_job_slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_r <= '0;
+    end else if (take) begin
       base_r <= load_estimate(i_job.k, i_job.e, i_job.ncb, i_job.harq);
-    end
-    if (i_first_fetch) begin
-      stamp_r <= i_now;
-    end
-    if (i_done) begin
-      status_r <= i_status;
     end
   end
 
@@ -238,8 +247,10 @@ module stn_sched_load
   a_done_while_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> state_r == LOAD_RUN);
 
-  a_fetch_while_loading :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first_fetch |-> state_r == LOAD_RUN);
+  // Every LLR burst of a job goes out before the stream's done and so before the load's done,
+  // which leaves no burst of an earlier job to stamp this one
+  a_ar_start_while_loading :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ar_start |-> state_r == LOAD_RUN);
 
   a_load_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -41,6 +41,7 @@ module stn_sched_output
 );
 
   localparam int unsigned BYTE_SHIFT = 3;
+  localparam int unsigned BYTE_BITS = 1 << BYTE_SHIFT;
 
   typedef enum logic [1:0] {
     OUT_IDLE,
@@ -117,9 +118,17 @@ module stn_sched_output
     end
   end
 
+  // The job record holds the result status and buffer flag, so it is reset like the state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_r <= '0;
+    end else if (take) begin
+      job_r <= i_job;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (take) begin
-      job_r  <= i_job;
       info_r <= i_info;
     end
   end
@@ -138,7 +147,7 @@ module stn_sched_output
 
   assign o_dec_cmd_valid = cmd_pending_r;
   assign o_dec_cmd_addr = job_r.out_addr;
-  assign o_dec_cmd_bytes = (DMA_BYTES_W'(bits) + DMA_BYTES_W'(7)) >> BYTE_SHIFT;
+  assign o_dec_cmd_bytes = (DMA_BYTES_W'(bits) + DMA_BYTES_W'(BYTE_BITS - 1)) >> BYTE_SHIFT;
   assign o_dec_valid = forward && i_stop_out_valid;
   assign o_dec_data = i_stop_out_data;
 

@@ -10,14 +10,24 @@ package stn_sched_pkg;
   localparam int unsigned LOAD_OVERHEAD = 64;  // load cycles beyond the walk or the reads
   localparam int unsigned MARGIN_W = 3;  // learned load margin, in 1/16 of the estimate
   localparam int unsigned PENDING_W = 2;  // sweeps awaiting a verdict, at most two
+  localparam int unsigned MARGIN_SHIFT = 4;  // the margin step is 1/16 of the estimate
+  localparam int unsigned LOAD_RATE_SHIFT = 3;  // eight bytes or positions a cycle
+  localparam int unsigned SWEEP_RATE_SHIFT = 3;  // the CRC sweep takes eight bits a cycle
+  localparam int unsigned LANE_SHIFT = $clog2(LANES);  // W = K / 4
+
+  // JOB RESOURCES
+  localparam int unsigned HARD_BUFFERS = 2;  // hard-decision buffers of stn_stop
+  localparam int unsigned LLR_SETS = 2;
+  localparam int unsigned BANK_WRAPPERS = 2 * LANES;  // two RAM wrappers per LLR or extrinsic bank
+  localparam int unsigned SCALE_MAX = 16;  // extrinsic scale of one
 
   // What the report of a job needs from every stage it passes
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic [31:0]       tag;
-    logic              irq;
-    logic              fetched;  // the first LLR read request was issued
-    logic [31:0]       start;    // cycle stamp of that request
+    logic [SLOT_W-1:0]  slot;
+    logic [TAG_W-1:0]   tag;
+    logic               irq;
+    logic               fetched;  // the first input read burst was on ARVALID
+    logic [CYCLE_W-1:0] start;    // cycle stamp of that burst
   } job_info_t;
 
   // Decoder parameters of a loaded job
@@ -36,20 +46,20 @@ package stn_sched_pkg;
     logic                    esd_en;
     logic [ITER_W-1:0]       esd_start;
     logic [ESD_THRESH_W-1:0] esd_threshold;
-    logic [31:0]             out_addr;
+    logic [AXI_ADDR_W-1:0]   out_addr;
   } dec_job_t;
 
   // A decoded job on its way to the output stage
   typedef struct packed {
-    logic [K_W-1:0]    k;
-    logic [K_W-1:0]    f;
-    logic [31:0]       out_addr;
-    status_e           status;
-    logic              has_buf;     // an output buffer is owned and must be read out
-    logic              hd_buf;
-    stop_reason_e      stop;
-    crc_result_e       crc;
-    logic [HALF_W-1:0] half_iters;
+    logic [K_W-1:0]        k;
+    logic [K_W-1:0]        f;
+    logic [AXI_ADDR_W-1:0] out_addr;
+    status_e               status;
+    logic                  has_buf;     // an output buffer is owned and must be read out
+    logic                  hd_buf;
+    stop_reason_e          stop;
+    crc_result_e           crc;
+    logic [HALF_W-1:0]     half_iters;
   } out_job_t;
 
   // A finished job waiting for its slot in the completion queue
@@ -65,25 +75,25 @@ package stn_sched_pkg;
 
   // RAM wrapper enables of one cycle, one bit per wrapper, for the access counters
   typedef struct packed {
-    logic [2*LANES-1:0] llr_rd;       // word 1 of banks 0..3, then word 2, either set
-    logic [2*LANES-1:0] llr_wr;
-    logic [2*LANES-1:0] extr_rd;      // even and odd half of each extrinsic bank
-    logic [2*LANES-1:0] extr_wr;
-    logic [LANES-1:0]   metric_rd;    // one forward-metric array per engine
-    logic [LANES-1:0]   metric_wr;
-    logic [LANES-1:0]   decided_rd;
-    logic [LANES-1:0]   decided_wr;
-    logic [LANES-1:0]   boundary_rd;
-    logic [LANES-1:0]   boundary_wr;
-    logic [LANES-1:0]   hard_wr;      // bank of the hard-decision buffer being written
-    logic               sweep_rd;     // CRC sweep
-    logic               out_rd;       // decoded-bit read-out
+    logic [BANK_WRAPPERS-1:0] llr_rd;       // word 1 of banks 0..3, then word 2, either set
+    logic [BANK_WRAPPERS-1:0] llr_wr;
+    logic [BANK_WRAPPERS-1:0] extr_rd;      // even and odd half of each extrinsic bank
+    logic [BANK_WRAPPERS-1:0] extr_wr;
+    logic [LANES-1:0]         metric_rd;    // one forward-metric array per engine
+    logic [LANES-1:0]         metric_wr;
+    logic [LANES-1:0]         decided_rd;
+    logic [LANES-1:0]         decided_wr;
+    logic [LANES-1:0]         boundary_rd;
+    logic [LANES-1:0]         boundary_wr;
+    logic [LANES-1:0]         hard_wr;      // bank of the hard-decision buffer being written
+    logic                     sweep_rd;     // CRC sweep
+    logic                     out_rd;       // decoded-bit read-out
   } acc_events_t;
 
   // Positions of the sub-block interleaver, 32 ceil((K + 4) / 32)
   function automatic logic [K_W:0] kpi_of(input logic [K_W-1:0] k);
     logic [K_W:0] padded;
-    padded = (K_W + 1)'(k) + (K_W + 1)'(4 + SUBBLOCK_COLS - 1);
+    padded = (K_W + 1)'(k) + (K_W + 1)'(TAIL_BITS + SUBBLOCK_COLS - 1);
     return padded & ~(K_W + 1)'(SUBBLOCK_COLS - 1);
   endfunction
 
@@ -104,8 +114,8 @@ package stn_sched_pkg;
     if (e > ncb) begin
       bytes = bytes + LEFT_W'(e);
     end
-    reads = bytes >> 3;
-    walk  = LEFT_W'(kpi_of(k) >> 3) + LEFT_W'(ncb >> 3);
+    reads = bytes >> LOAD_RATE_SHIFT;
+    walk  = LEFT_W'(kpi_of(k) >> LOAD_RATE_SHIFT) + LEFT_W'(ncb >> LOAD_RATE_SHIFT);
     return ((reads > walk) ? reads : walk) + LEFT_W'(LOAD_OVERHEAD);
   endfunction
 

@@ -30,12 +30,13 @@ module stn_sched_stats
   localparam int unsigned INC_W = 4;  // accesses of one class in one cycle, at most 8
   localparam int unsigned ALL_INC_W = 7;  // all classes of one cycle
   localparam int unsigned HALF_COUNT_W = 17;  // one half-iteration, below 7K + 8U + 8 NW
+  localparam int unsigned PARITY_SLOTS = 2;  // half-iterations h and h + 1
   localparam logic [ACC_W-1:0] ACC_FULL = '1;
 
-  function automatic logic [INC_W-1:0] ones(input logic [2*LANES-1:0] bits);
+  function automatic logic [INC_W-1:0] ones(input logic [BANK_WRAPPERS-1:0] bits);
     logic [INC_W-1:0] count;
     count = '0;
-    for (int unsigned i = 0; i < 2 * LANES; i++) begin
+    for (int unsigned i = 0; i < BANK_WRAPPERS; i++) begin
       count = count + INC_W'(bits[i]);
     end
     return count;
@@ -64,14 +65,22 @@ module stn_sched_stats
     if (!i_rst_n) begin
       acc_r           <= '0;
       load_start_r    <= 1'b0;
+      load_set_r      <= 1'b0;
       decode_take_r   <= 1'b0;
+      decode_set_r    <= 1'b0;
+      decode_h_odd_r  <= 1'b0;
       verdict_valid_r <= 1'b0;
+      verdict_h_odd_r <= 1'b0;
       output_take_r   <= 1'b0;
     end else begin
       acc_r           <= i_acc;
       load_start_r    <= i_load_start;
+      load_set_r      <= i_load_set;
       decode_take_r   <= i_decode_take;
+      decode_set_r    <= i_decode_set;
+      decode_h_odd_r  <= i_decode_h_odd;
       verdict_valid_r <= i_verdict_valid;
+      verdict_h_odd_r <= i_verdict_h_odd;
       output_take_r   <= i_output_take;
     end
   end
@@ -89,13 +98,6 @@ module stn_sched_stats
     acc.boundary_wr = i_acc.boundary_wr;
   end
 
-  always_ff @(posedge i_clk) begin
-    load_set_r      <= i_load_set;
-    decode_set_r    <= i_decode_set;
-    decode_h_odd_r  <= i_decode_h_odd;
-    verdict_h_odd_r <= i_verdict_h_odd;
-  end
-
   // INCREMENTS OF THIS CYCLE
   logic [ACC_COUNTERS-1:0][INC_W-1:0] inc;
   logic [   ALL_INC_W-1:0]            inc_all;
@@ -106,12 +108,12 @@ module stn_sched_stats
     inc[ACC_LLR_RD]     = ones(acc.llr_rd);
     inc[ACC_EXTR_RD]    = ones(acc.extr_rd);
     inc[ACC_EXTR_WR]    = ones(acc.extr_wr);
-    inc[ACC_METRIC_RD]  = ones((2 * LANES)'(acc.metric_rd));
-    inc[ACC_METRIC_WR]  = ones((2 * LANES)'(acc.metric_wr));
-    inc[ACC_DECIDED_RD] = ones((2 * LANES)'(acc.decided_rd));
-    inc[ACC_DECIDED_WR] = ones((2 * LANES)'(acc.decided_wr));
+    inc[ACC_METRIC_RD]  = ones(BANK_WRAPPERS'(acc.metric_rd));
+    inc[ACC_METRIC_WR]  = ones(BANK_WRAPPERS'(acc.metric_wr));
+    inc[ACC_DECIDED_RD] = ones(BANK_WRAPPERS'(acc.decided_rd));
+    inc[ACC_DECIDED_WR] = ones(BANK_WRAPPERS'(acc.decided_wr));
     inc[ACC_BOUNDARY]   = ones({acc.boundary_wr, acc.boundary_rd});
-    inc[ACC_HARD]       = ones((2 * LANES)'(acc.hard_wr));
+    inc[ACC_HARD]       = ones(BANK_WRAPPERS'(acc.hard_wr));
   end
 
   always_comb begin
@@ -125,10 +127,10 @@ module stn_sched_stats
 
   // LOAD
   // Each LLR set counts the writes of the job loading into it
-  logic [1:0][ACC_W-1:0] set_writes_r;
+  logic [LLR_SETS-1:0][ACC_W-1:0] set_writes_r;
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned s = 0; s < 2; s++) begin
+    for (int unsigned s = 0; s < LLR_SETS; s++) begin
       if (load_start_r && load_set_r == 1'(s)) begin
         set_writes_r[s] <= '0;
       end else if (load_set_r == 1'(s) && load_inc != '0) begin
@@ -142,8 +144,8 @@ module stn_sched_stats
   // parity until the verdict of h moves its slot into the job's totals. The sweep that gives
   // the verdict runs alone and has its own count.
   logic [ACC_COUNTERS-1:0][       ACC_W-1:0]                   total_r;
-  logic [             1:0][ACC_COUNTERS-1:0][HALF_COUNT_W-1:0] slot_r;
-  logic [             1:0][HALF_COUNT_W-1:0]                   slot_all_r;
+  logic [PARITY_SLOTS-1:0][ACC_COUNTERS-1:0][HALF_COUNT_W-1:0] slot_r;
+  logic [PARITY_SLOTS-1:0][HALF_COUNT_W-1:0]                   slot_all_r;
   logic [HALF_COUNT_W-1:0]                                     sweep_r;
   logic                                                        commit;
   logic                                                        commit_slot;
@@ -197,24 +199,30 @@ module stn_sched_stats
       output_r              <= total_r;
       output_r[ACC_DROPPED] <= ACC_W'(slot_all_r[0]) + ACC_W'(slot_all_r[1]);
     end else if (acc.out_rd) begin
-      output_r[ACC_HARD] <= sat_add(output_r[ACC_HARD], ACC_W'(1));
+      output_r[ACC_HARD] <= sat_add(output_r[ACC_HARD], ACC_W'(1'b1));
     end
   end
 
   // REPORT
+  logic [ACC_COUNTERS-1:0][ACC_W-1:0] access_r;
+
   always_ff @(posedge i_clk) begin
     if (i_report_take) begin
-      o_access <= i_report_counted ? output_r : '0;
+      access_r <= i_report_counted ? output_r : '0;
     end
   end
+
+  assign o_access = access_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [ACC_COUNTERS-1:0] slot_room;
+  logic [  HALF_COUNT_W:0] slot_sum;
 
   always_comb begin
     for (int unsigned c = 0; c < ACC_COUNTERS; c++) begin
-      slot_room[c] = (32'(slot_r[fill_slot][c]) + 32'(inc[c])) < (32'(1) << HALF_COUNT_W);
+      slot_sum = (HALF_COUNT_W + 1)'(slot_r[fill_slot][c]) + (HALF_COUNT_W + 1)'(inc[c]);
+      slot_room[c] = !slot_sum[HALF_COUNT_W];
     end
   end
 

@@ -150,9 +150,9 @@ module stn_top
   logic [RD_STREAMS-1:0][DMA_BYTES_W-1:0] rd_cmd_bytes;
   logic [RD_STREAMS-1:0] rd_ready;
   logic [RD_STREAMS-1:0] rd_abort;
-  logic [RD_STREAMS-1:0] rd_ar_start;
   // Some clients leave part of what their stream returns unused
   /* verilator lint_off UNUSEDSIGNAL */
+  logic [RD_STREAMS-1:0] rd_ar_start;
   logic [RD_STREAMS-1:0] rd_valid;
   logic [RD_STREAMS-1:0][AXI_DATA_W-1:0] rd_data;
   logic [RD_STREAMS-1:0] rd_last;
@@ -247,7 +247,6 @@ module stn_top
   logic enc_busy;
   logic enc_done;
   status_e enc_status;
-  logic enc_first_fetch;
 
   stn_enc u_enc (
       .i_clk         (enc_clk),
@@ -258,7 +257,6 @@ module stn_top
       .o_busy        (enc_busy),
       .o_done        (enc_done),
       .o_status      (enc_status),
-      .o_first_fetch (enc_first_fetch),
       .o_rd_cmd_valid(rd_cmd_valid[RD_ENC]),
       .i_rd_cmd_ready(rd_cmd_ready[RD_ENC]),
       .o_rd_cmd_addr (rd_cmd_addr[RD_ENC]),
@@ -290,7 +288,6 @@ module stn_top
   // The halt rule follows the descriptor and the status, not the issued writes
   logic load_sb_write_issued;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic load_first_fetch;
   logic [LANES-1:0] ld1_valid;
   llr_field_e [LANES-1:0] ld1_field;
   logic [LANES-1:0][ROW_W-1:0] ld1_row;
@@ -312,7 +309,6 @@ module stn_top
       .o_done           (load_done),
       .o_status         (load_status),
       .o_sb_write_issued(load_sb_write_issued),
-      .o_first_fetch    (load_first_fetch),
       .o_llr_cmd_valid  (rd_cmd_valid[RD_LLR]),
       .i_llr_cmd_ready  (rd_cmd_ready[RD_LLR]),
       .o_llr_cmd_addr   (rd_cmd_addr[RD_LLR]),
@@ -657,7 +653,7 @@ module stn_top
       .o_load_desc         (load_desc),
       .i_load_done         (load_done),
       .i_load_status       (load_status),
-      .i_load_first_fetch  (load_first_fetch),
+      .i_load_ar_start     (rd_ar_start[RD_LLR]),
       .i_load_busy         (load_busy),
       .i_perm              (perm),
       .o_enc_clk_en        (enc_clk_en),
@@ -665,7 +661,7 @@ module stn_top
       .o_enc_desc          (enc_desc),
       .i_enc_done          (enc_done),
       .i_enc_status        (enc_status),
-      .i_enc_first_fetch   (enc_first_fetch),
+      .i_enc_ar_start      (rd_ar_start[RD_ENC]),
       .i_enc_busy          (enc_busy),
       .o_qpp_setup         (qpp_setup),
       .o_qpp_k             (qpp_k),

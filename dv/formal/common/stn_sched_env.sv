@@ -135,7 +135,7 @@ module stn_sched_env
   desc_t load_desc;
   logic load_done;
   status_e load_status;
-  logic load_first_fetch;
+  logic load_ar_start;
 
   // Encoder
   logic enc_clk_en;
@@ -143,7 +143,7 @@ module stn_sched_env
   desc_t enc_desc;
   logic enc_done;
   status_e enc_status;
-  logic enc_first_fetch;
+  logic enc_ar_start;
 
   // Decoded-bit stream
   logic dec_cmd_valid;
@@ -174,7 +174,7 @@ module stn_sched_env
       .o_load_desc         (load_desc),
       .i_load_done         (load_done),
       .i_load_status       (load_status),
-      .i_load_first_fetch  (load_first_fetch),
+      .i_load_ar_start     (load_ar_start),
       .i_load_busy         (1'b0),
       .i_perm              (i_perm),
       .o_enc_clk_en        (enc_clk_en),
@@ -182,7 +182,7 @@ module stn_sched_env
       .o_enc_desc          (enc_desc),
       .i_enc_done          (enc_done),
       .i_enc_status        (enc_status),
-      .i_enc_first_fetch   (enc_first_fetch),
+      .i_enc_ar_start      (enc_ar_start),
       .i_enc_busy          (1'b0),
       .o_qpp_setup         (o_qpp_setup),
       .o_qpp_k             (o_qpp_k),
@@ -287,9 +287,9 @@ module stn_sched_env
   logic [WAIT_W-1:0] enc_count_r = '0;
 
   assign load_done = load_running_r && (i_load_finish || load_count_r == WAIT_W'(UNIT_MAX - 1));
-  assign load_first_fetch = load_running_r && i_load_fetch;
+  assign load_ar_start = load_running_r && i_load_fetch;
   assign enc_done = enc_running_r && (i_enc_finish || enc_count_r == WAIT_W'(UNIT_MAX - 1));
-  assign enc_first_fetch = enc_running_r && i_enc_fetch;
+  assign enc_ar_start = enc_running_r && i_enc_fetch;
 
   always_comb begin
     unique case (i_load_error)

@@ -19,7 +19,7 @@ module tb_stn_enc;
   logic busy;
   logic done;
   status_e status;
-  logic first_fetch;
+  logic first_fetch;  // the read command is accepted
   logic rd_cmd_valid;
   logic rd_cmd_ready;
   logic [AXI_ADDR_W-1:0] rd_cmd_addr;
@@ -49,7 +49,6 @@ module tb_stn_enc;
       .o_busy        (busy),
       .o_done        (done),
       .o_status      (status),
-      .o_first_fetch (first_fetch),
       .o_rd_cmd_valid(rd_cmd_valid),
       .i_rd_cmd_ready(rd_cmd_ready),
       .o_rd_cmd_addr (rd_cmd_addr),
@@ -70,6 +69,8 @@ module tb_stn_enc;
       .i_wr_done     (wr_done),
       .i_wr_err      (wr_err)
   );
+
+  assign first_fetch = rd_cmd_valid && rd_cmd_ready;
 
   // CHECKS
   int passed = 0;

@@ -58,7 +58,7 @@ module tb_stn_ratedm;
   logic done;
   status_e status;
   logic sb_write_issued;
-  logic first_fetch;
+  logic first_fetch;  // the LLR read command is accepted
   logic llr_cmd_valid;
   logic llr_cmd_ready;
   logic [AXI_ADDR_W-1:0] llr_cmd_addr;
@@ -112,7 +112,6 @@ module tb_stn_ratedm;
       .o_done           (done),
       .o_status         (status),
       .o_sb_write_issued(sb_write_issued),
-      .o_first_fetch    (first_fetch),
       .o_llr_cmd_valid  (llr_cmd_valid),
       .i_llr_cmd_ready  (llr_cmd_ready),
       .o_llr_cmd_addr   (llr_cmd_addr),
@@ -155,6 +154,8 @@ module tb_stn_ratedm;
       .o_tail_index     (tail_index),
       .o_tail_value     (tail_value)
   );
+
+  assign first_fetch = llr_cmd_valid && llr_cmd_ready;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
