@@ -54,14 +54,17 @@ own note give for that unit.
      - ``stn_csr``
      - Column table, checked at dispatch
    * - ``o_ratedm_clk_en``, ``o_load_start``, ``o_load_desc``,
-       ``i_load_done``, ``i_load_status``, ``i_load_first_fetch``,
-       ``i_load_busy``
+       ``i_load_done``, ``i_load_status``, ``i_load_busy``
      - ``stn_ratedm``
      - Clock enable, load start with the job, and the end of the load
    * - ``o_enc_clk_en``, ``o_enc_start``, ``o_enc_desc``, ``i_enc_done``,
-       ``i_enc_status``, ``i_enc_first_fetch``, ``i_enc_busy``
+       ``i_enc_status``, ``i_enc_busy``
      - ``stn_enc``
      - Clock enable, encode job start and its end
+   * - ``i_load_ar_start``, ``i_enc_ar_start``
+     - ``stn_dma``
+     - A burst of the LLR read stream or of the encoder read stream is on
+       ``ARVALID`` for the first cycle (``o_rd_ar_start`` bits 0 and 2)
    * - ``o_qpp_*``, ``i_qpp_*``
      - ``stn_qpp``
      - Setup, forward and backward lane steps, rows, banks and collision
@@ -111,9 +114,25 @@ to ``stn_csr`` (output first, then load, then dispatch). ``stn_csr`` puts
 reports in ring order itself, so a refused job may be reported before an
 earlier job that is still decoding.
 
-``CYCLES`` is counted from the ``o_first_fetch`` pulse of the job's load to
-the cycle its report is offered. A job refused at dispatch reports 0. The
-access counters come from ``stn_sched_stats``, which attributes every RAM
+``CYCLES`` starts in the cycle in which the first burst of the job's input
+read is on ``ARVALID``. The load stage clears its stamp when it starts the
+load and then keeps the cycle of the first ``i_load_ar_start``. The encode
+stage does the same with ``i_enc_ar_start`` from the cycle it takes the job.
+The count is taken when the report is granted and includes the three cycles
+until ``CQ_PI`` of ``stn_csr`` counts the report of the oldest unposted job
+(the report register, the reported flag and ``CQ_PI``), so it ends in the
+cycle before the ``o_irq`` rise that the posting causes. A job refused at
+dispatch reports 0, and so does a job whose input read ended before it issued
+a burst, which the interface note does not define.
+
+No burst of an earlier job can stamp the next one. The DMA gives a read
+stream its done only when none of its bursts is left in the AR register or
+on the bus, and ``stn_ratedm`` and ``stn_enc`` end a job only after the done
+of their read stream, also after an error or an abort. Every strobe of a job
+therefore comes while its stage is running, which the assertions
+``a_ar_start_while_loading`` and ``a_ar_start_while_running`` check.
+
+The access counters come from ``stn_sched_stats``, which attributes every RAM
 enable to the job of the stage that made it (interface note, section "Access
 counters"). It registers every enable together with the stage events of the
 same cycle, so an access and the event that ends its half-iteration or job
@@ -294,6 +313,9 @@ assertion                       checks
 ``a_clock_while_loading``       unit is working
 ``a_verdict_pending``           every verdict answers a finished
                                 half-iteration
+``a_ar_start_while_loading``,   a first-cycle strobe of the job's input read
+``a_ar_start_while_running``    comes only while the load or encode stage
+                                runs the job
 =============================== ==============================================
 
 Smoke test
