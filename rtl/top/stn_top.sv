@@ -296,7 +296,7 @@ module stn_top
   logic [LANES-1:0][ROW_W-1:0] ld2_row;
   logic [LANES-1:0][CH_W-1:0] ld2_value;
   logic tail_valid;
-  logic [3:0] tail_index;
+  logic [TAIL_IDX_W-1:0] tail_index;
   logic [CH_W-1:0] tail_value;
 
   stn_ratedm u_ratedm (
@@ -561,7 +561,7 @@ module stn_top
   logic [LANES-1:0][BANK_W-1:0] stop_hd_bank;
   logic [LANES-1:0] stop_hd_bit;
   logic [LANES-1:0] stop_hd_changed;
-  logic [1:0] stop_buf_free;
+  logic [stn_sched_pkg::HARD_BUFFERS-1:0] stop_buf_free;
   logic stop_alloc;
   logic stop_alloc_buf;
   logic stop_abort_done;
