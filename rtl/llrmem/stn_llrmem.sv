@@ -296,19 +296,25 @@ module stn_llrmem
     assign read_data[t].decided = extr.decided;
   end
 
+  logic rd_valid_r;
+  siso_in_t [LANES-1:0] rd_data_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rd_valid <= 1'b0;
+      rd_valid_r <= 1'b0;
     end else begin
-      o_rd_valid <= read_valid_r;
+      rd_valid_r <= read_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (read_valid_r) begin
-      o_rd_data <= read_data;
+      rd_data_r <= read_data;
     end
   end
+
+  assign o_rd_valid = rd_valid_r;
+  assign o_rd_data  = rd_data_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
