@@ -132,6 +132,9 @@ module stn_qpp
   logic [   LANES-1:0][BANK_BITS-1:0] fwd_bank_nxt;
   logic [   LANES-1:0][ ROW_BITS-1:0] fwd_lane_row;
   logic [ROW_BITS-1:0]                fwd_row_nxt;
+  logic [ROW_BITS-1:0]                fwd_row_r;
+  logic [ROW_BITS-1:0]                fwd_row_nat_r;
+  logic [   LANES-1:0][BANK_BITS-1:0] fwd_bank_r;
 
   // A step from the last stage wraps around to stage 0
   assign fwd_load = i_fwd_start || i_fwd_step;
@@ -163,17 +166,21 @@ module stn_qpp
     if (!i_rst_n) begin
       fwd_interleave_r <= 1'b0;
       fwd_stage_r <= '0;
-      o_fwd_row <= '0;
-      o_fwd_row_nat <= '0;
-      o_fwd_bank <= '0;
+      fwd_row_r <= '0;
+      fwd_row_nat_r <= '0;
+      fwd_bank_r <= '0;
     end else if (fwd_load) begin
       fwd_interleave_r <= fwd_interleave_nxt;
       fwd_stage_r <= fwd_stage_nxt;
-      o_fwd_row <= fwd_row_nxt;
-      o_fwd_row_nat <= fwd_stage_nxt;
-      o_fwd_bank <= fwd_bank_nxt;
+      fwd_row_r <= fwd_row_nxt;
+      fwd_row_nat_r <= fwd_stage_nxt;
+      fwd_bank_r <= fwd_bank_nxt;
     end
   end
+
+  assign o_fwd_row = fwd_row_r;
+  assign o_fwd_row_nat = fwd_row_nat_r;
+  assign o_fwd_bank = fwd_bank_r;
 
   // BACKWARD LANES
   logic                                         bwd_load;
@@ -191,6 +198,8 @@ module stn_qpp
   logic        [      LANES-1:0][BANK_BITS-1:0] bwd_bank_nxt;
   logic        [      LANES-1:0][ ROW_BITS-1:0] bwd_lane_row;
   logic        [   ROW_BITS-1:0]                bwd_row_nxt;
+  logic        [   ROW_BITS-1:0]                bwd_row_r;
+  logic        [      LANES-1:0][BANK_BITS-1:0] bwd_bank_r;
 
   assign bwd_load = i_bwd_start || i_bwd_step;
   assign bwd_window = WINDOW_BITS'(bwd_stage_r >> WIN_SHIFT);
@@ -271,15 +280,18 @@ module stn_qpp
     if (!i_rst_n) begin
       bwd_interleave_r <= 1'b0;
       bwd_stage_r <= '0;
-      o_bwd_row <= '0;
-      o_bwd_bank <= '0;
+      bwd_row_r <= '0;
+      bwd_bank_r <= '0;
     end else if (bwd_load) begin
       bwd_interleave_r <= bwd_interleave_nxt;
       bwd_stage_r <= bwd_stage_nxt;
-      o_bwd_row <= bwd_row_nxt;
-      o_bwd_bank <= bwd_bank_nxt;
+      bwd_row_r <= bwd_row_nxt;
+      bwd_bank_r <= bwd_bank_nxt;
     end
   end
+
+  assign o_bwd_row  = bwd_row_r;
+  assign o_bwd_bank = bwd_bank_r;
 
   // COLLISION FLAG
   always_ff @(posedge i_clk) begin
