@@ -180,7 +180,6 @@ port                dir    width      meaning
 ``o_done``          out    1          pulse, the job is over
 ``o_status``        out    8          with done: OK, ``STATUS_AXI_ENC_RD`` or
                                       ``STATUS_AXI_ENC_WR``
-``o_first_fetch``   out    1          pulse, the read command was accepted
 ``o_rd_*``,         out,   as read    client side of ``stn_dma`` read stream 2
 ``i_rd_*``          in     stream 2
 ``o_wr_*``,         out,   as write   client side of ``stn_dma`` write stream 2

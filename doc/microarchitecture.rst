@@ -99,7 +99,8 @@ of the set, the twelve tail values included, is written once in each walk of
 the circular buffer, so a job of ``WK`` walks writes each ``WK`` times and the
 last write holds the final value. ``o_done`` (pulse) comes with ``o_status``
 (OK or the AXI stream error) once every soft-buffer write response has
-arrived. ``o_first_fetch`` pulses when the first LLR read command is accepted.
+arrived. ``stn_sched`` takes the start of the job's cycle count from
+``stn_dma`` (``o_rd_ar_start`` of the LLR read stream), not from this unit.
 
 ``stn_qpp``
 ~~~~~~~~~~~
@@ -201,10 +202,9 @@ and timing are in the early-state-decision note.
 
 ``stn_sched`` hands a checked encode job to ``stn_enc`` with ``i_start``
 (pulse) and ``i_desc``, and ``stn_enc`` samples ``i_perm`` with it. The
-encoder drives read stream 2 and write stream 2 itself. ``o_first_fetch``
-pulses when its read command is accepted, and ``o_done`` (pulse) comes with
-``o_status`` (OK, ``STATUS_AXI_ENC_RD`` or ``STATUS_AXI_ENC_WR``) after the
-last write response, or after the read error. ``o_busy`` is high from the
+encoder drives read stream 2 and write stream 2 itself, and ``o_done``
+(pulse) comes with ``o_status`` (OK, ``STATUS_AXI_ENC_RD`` or
+``STATUS_AXI_ENC_WR``) after the last write response, or after the read error. ``o_busy`` is high from the
 start to the done pulse. The encoder holds one job at a time, and the
 encode stage of ``stn_sched`` (``stn_sched_encode``) takes the next encode job
 from dispatch only after it has reported the last one.
