@@ -277,13 +277,6 @@ the accuracy note, and the mutant table in the mutant note.
   no job behind such a job before its load has ended, which the interface
   note allows. `err_llr`, `err_sbrd`, `err_encrd` and `err_encwr` run that
   round beside another job.
-- CYCLES of a job whose first read falls due while the read address channel
-  is busy (another stream's burst not yet accepted, or eight read bursts
-  open) is larger than the interface note's E - R by the cycles its first
-  ARVALID waited, 2 to 390 cycles in `spec_cycles_ar_wait`, which fails on
-  seeds 1 and 2 as a listed known issue. The block counts from the cycle the
-  read falls due, which equals R only on a free channel. The throughput
-  figures above are measured at the ports and are not affected.
 - The second entry of the CRC sweep queue of `stn_stop` is never valid
   inside `stn_top`. A half-iteration starts no earlier than the end of the
   one before it and spends W + min(W, 32) + 12 cycles in the engines, while
@@ -357,26 +350,23 @@ the accuracy note, and the mutant table in the mutant note.
   transmission never has the eight reads outstanding. Both add to the loads
   at the ports, which exceed their budgets at a latency of 64 cycles, and to
   the `perf_latency_edge` miss.
-- A few registers that steer a job are loaded when the job or its word is
-  taken and have no reset: the result status and buffer flag of the decode
-  stage, the gained flag and capture flag of the decided-state words in
-  `stn_esd`, the reader position of `stn_stop_reader`, the implied-vector and
-  bit-valid shifts and the start select of `stn_siso`, and the read-response
-  source and error flag of `stn_csr`. Each is written before it is used, and
-  the netlist check from X (`make gls`) finds every control output known
-  after reset, but the house rule asks for a reset on control state.
-- The earliest-halt comparison of `stn_csr` is never reached inside the
-  block, because `stn_sched` holds dispatch while a job that could halt is
-  in flight, so at most one job halts before `RESUME`. The interface note
-  still states the rule for several.
-- Some literals remain where a named width belongs: the bodies of
-  `stn_csr`, `stn_sched` and `stn_top` (their equivalence proofs did not
-  finish, so the edits were not kept) and two lines of `stn_esd` and
-  `stn_enc` that rows M33 and M36 of the mutant table mutate. A few
-  registered outputs (`o_access` of `stn_sched_stats`, the read ports of
-  `stn_llrmem` and `stn_qpp`) and the segment stores of `stn_siso` have no
-  `_r` name, and `stn_csr` holds 611 lines of logic, past the split size of
-  about 600.
+- A few registers of `stn_esd` and `stn_siso` that steer a job are loaded
+  when the job or its word is taken and have no reset: the gained flag and
+  capture flag of the decided-state words in `stn_esd`, and the
+  implied-vector and bit-valid shifts and the start select of `stn_siso`.
+  Each is written before it is used, and the netlist check from X (`make
+  gls`) finds every control output known after reset, but the house rule
+  asks for a reset on control state. Descriptor copies and job data in
+  `stn_sched` and `stn_csr` stay without reset, because a reset state marks
+  them valid.
+- Some literals remain where a named width belongs: two lines of `stn_esd`
+  and `stn_enc` that rows M33 and M36 of the mutant table mutate, and the
+  AXI field widths of the `stn_top` port list, which the package does not
+  name. The segment stores of `stn_siso` have no `_r` name.
+- The cycle count of `stn_sched` adds the three cycles that `stn_csr` takes
+  from a report to the rise of `o_irq` as a constant, and no assertion ties
+  the two, so a change of that delay in `stn_csr` shows only in
+  `spec_cycles` and `spec_cycles_ar_wait`.
 - Checks that the planted-fault reads of the top-level tests (test plan,
   sections on planted faults) left weak: `strong_channel` never reaches the
   metric spread that the limit of 88 guards against (DR12 rests on `make
