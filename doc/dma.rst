@@ -19,16 +19,16 @@ Streams
 ====== ============ ====== ================ ============
 array  stream       AXI ID buffer (beats)   client
 ====== ============ ====== ================ ============
-rd 0   channel LLR  0      64               stn_ratedm
-rd 1   soft buffer  1      64               stn_ratedm
+rd 0   channel LLR  0      128              stn_ratedm
+rd 1   soft buffer  1      128              stn_ratedm
 rd 2   encoder in   4      16               stn_enc
 wr 0   soft buffer  2      32               stn_ratedm
 wr 1   decoded bits 3      16               stn_sched
 wr 2   encoder out  5      16               stn_enc
 ====== ============ ====== ================ ============
 
-The two large read buffers hold four full bursts each, so the LLR and
-soft-buffer reads together can keep all eight read bursts in flight.
+The two large read buffers hold eight full bursts each, so the LLR stream or
+the soft-buffer stream alone can keep all eight read bursts in flight.
 
 Client ports
 ~~~~~~~~~~~~
@@ -39,7 +39,7 @@ Every stream port is a packed array indexed by the stream number.
 port                 dir    width       meaning
 ==================== ====== =========== ==========================================
 ``i_rd_cmd_valid``   in     3           read command
-``o_rd_cmd_ready``   out    3           high while the stream is idle
+``o_rd_cmd_ready``   out    3           the stream takes a command (below)
 ``i_rd_cmd_addr``    in     3 x 32      any byte address
 ``i_rd_cmd_bytes``   in     3 x 16      1 to 65,535
 ``o_rd_valid``       out    3           read beat
@@ -47,19 +47,20 @@ port                 dir    width       meaning
 ``o_rd_data``        out    3 x 64      lane i is the byte at the word address
                                         plus i
 ``o_rd_last``        out    3           last beat of the command
-``o_rd_done``        out    3           pulse, the command is finished
+``o_rd_done``        out    3           pulse, the oldest command is finished
 ``o_rd_err``         out    3           with done, an error response was seen
-``i_rd_abort``       in     3           pulse, stop the command
+``i_rd_abort``       in     3           pulse, stop every command held
 ``i_wr_cmd_valid``   in     3           write command
-``o_wr_cmd_ready``   out    3           high while the stream is idle
+``o_wr_cmd_ready``   out    3           the stream takes a command (below)
 ``i_wr_cmd_addr``    in     3 x 32      any byte address
 ``i_wr_cmd_bytes``   in     3 x 16      1 to 65,535
 ``i_wr_valid``       in     3           write beat
 ``o_wr_ready``       out    3
 ``i_wr_data``        in     3 x 64      lanes outside the command are ignored
-``o_wr_done``        out    3           pulse after the last write response
+``o_wr_done``        out    3           pulse after the oldest command's last
+                                        write response
 ``o_wr_err``         out    3           with done, an error response was seen
-``i_wr_abort``       in     3           pulse, stop the command
+``i_wr_abort``       in     3           pulse, stop every command held
 ==================== ====== =========== ==========================================
 
 Commands and bursts
@@ -67,8 +68,6 @@ Commands and bursts
 
 A command of ``n`` bytes from byte address ``a`` moves
 ``ceil(((a mod 8) + n) / 8)`` beats, starting at the word ``a - (a mod 8)``.
-Each stream runs one command at a time. ``o_*_cmd_ready`` is high from the
-first cycle after reset, and again in the cycle of each done pulse.
 
 The stream cuts its command greedily. From word address ``w`` with ``b`` beats
 left, the next burst has ``min(16, b, (4096 - (w mod 4096)) / 8)`` beats, so a
@@ -76,6 +75,65 @@ burst ends at a 4 KB boundary only when it would otherwise cross it. For
 example, 300 bytes from 8 bytes below a boundary become bursts of 1, 16, 16
 and 5 beats. ``AxLEN`` is the beat count minus one, ``AxSIZE`` is 3,
 ``AxBURST`` INCR, ``AxCACHE`` 4'b0011 and ``AxPROT`` 0.
+
+Command queue
+-------------
+
+A stream holds at most two commands. It holds a command from the cycle after
+the command is accepted up to its done pulse, and in the cycle of the done
+pulse the command no longer counts. The bursts of the second command are
+issued as soon as the first one has issued its last burst, so a client that
+gives its next command early does not wait for the read or response latency
+of the one before.
+
+* ``o_rd_cmd_ready`` is high when the read stream holds no command, or holds
+  one that will issue no further burst, either because every burst of it has
+  been granted or because it was ended by an error response or an abort.
+* ``o_wr_cmd_ready`` is high when the write stream holds no command, or holds
+  one whose bursts have all been granted. Every beat of that command has then
+  been taken from the client. A write command that an error response or an
+  abort ends before its last burst is granted keeps the ready low until its
+  done pulse.
+* Both are high from the first cycle after reset and low while ``i_rst_n``
+  is low.
+
+Every accepted command gets exactly one done pulse, and the done pulses come
+in the order in which the commands were accepted, at most one per cycle. The
+bursts of a stream go out in command order, so the R beats and B responses
+of its ID, which the subordinate returns in burst order, belong to the
+commands in that order too.
+
+* A read stream hands over the beats of its commands in order, and
+  ``o_rd_last`` marks the last beat of each. The done pulse of a command comes
+  in the cycle after its last beat is taken, and the first beat of the next
+  command can be offered in that same cycle.
+* A write stream takes the beats of its commands in order. The first beat of
+  the second command is taken at the earliest in the cycle after the command
+  is accepted. The done pulse of a command comes two cycles after the
+  registered write response of its last burst, once its bursts have all sent
+  their W beats.
+
+Errors, aborts and the rest of the contract apply to each command on its
+own:
+
+* An SLVERR or DECERR ends the command that the R beat or B response belongs
+  to, and no other command. ``o_*_err`` is high with the done pulse of a
+  command exactly when an error response came for one of its own bursts. The
+  other command held by the stream runs on, and so do the other streams.
+* ``i_*_abort`` ends every command that the stream holds in that cycle. A
+  command accepted in the same cycle is not ended by it, and an abort in a
+  cycle in which the stream holds no command has no effect.
+* A command that an error or an abort ends still has every outstanding R beat
+  and B response of its bursts accepted before its done pulse, as below, and
+  nothing of it is left on the bus or in the address register at its done.
+
+The rules of the interface note for IDs, burst order and errors are
+unchanged. In particular an error response still ends exactly the command,
+and so the job, that it answers, provided that a client gives a command of a
+new job only when the commands of the job before are finished or belong to
+the same job. Every client of the block keeps to that. ``stn_ratedm``, the only
+client that queues commands, gives the two halves of a walk back to back and
+runs one load at a time.
 
 Read path
 ---------
@@ -91,7 +149,10 @@ burst of a command is on the bus in the cycle after the command is accepted.
 At most eight read bursts are outstanding. We count a burst from its grant
 (it may still sit in the AR register) to the RLAST beat, so the count on the
 AXI side is never above eight either. The ninth burst waits in its stream
-until an RLAST arrives.
+until an RLAST arrives. A 128-beat buffer holds the beats of eight 16-beat
+bursts, so the LLR stream or the soft-buffer stream can reach the limit on
+its own, also when its client takes a beat in every cycle and the buffer
+stays nearly empty.
 
 R beats are registered, routed by ID and written into the stream's buffer. A
 buffer is a two-port RAM (``stn_ram_2p``) with a two-entry output stage, so a
@@ -120,34 +181,38 @@ the last response.
 Errors and abort
 ----------------
 
-An SLVERR or DECERR on any R beat or B response of a stream ends its command
-with an error. An abort pulse ends it the same way without one. An abort is
-taken only while a command runs, so an abort in an idle cycle, or in the
-cycle a command is accepted, has no effect.
+An SLVERR or DECERR on an R beat or B response ends the command that the
+beat or response belongs to with an error. An abort pulse ends every command
+the stream holds the same way without one (section "Command queue").
 
-* A read stream stops issuing bursts, stops offering beats, and throws away
-  the beats in its buffer and every beat still to come for the command. Done
-  pulses once all credits are back, that is when no burst is in the AR
-  register or on the bus and the buffer is empty.
-* A write stream stops issuing bursts but still sends the W beats of bursts
-  already granted, because their addresses may be out. It throws away the
-  buffered beats that no burst claimed, keeps ``o_wr_ready`` high and drops
-  the client's remaining beats of the command, and pulses done when no
-  response is owed, no W beat is queued and its buffer is empty. The client
-  may stop sending at any time and must stop at done.
+* For a read command that ends, the stream issues no further burst of it,
+  offers none of its beats, and throws away its beats in the buffer and every
+  beat still to come for it. Its done pulses once every burst it was granted
+  has delivered its RLAST and its last beat has left the buffer. The beats
+  of a later command wait behind it in the buffer and are then offered as
+  usual.
+* For a write command that ends, the stream issues no further burst of it
+  but still sends the W beats of its bursts already granted, because their
+  addresses may be out. If the command was still taking beats, the stream
+  throws away its buffered beats that no burst claimed, keeps ``o_wr_ready``
+  high and drops the client's remaining beats of it. Its done pulses when
+  none of its bursts is owed a response or has W beats queued and none of
+  its beats is left in the buffer. The client may stop sending at any time
+  and must stop at done.
 
 ``o_*_err`` is high with done if any error response of the command was seen,
 including one that arrives while an abort drains. A burst granted in the
 cycle the error response is registered can still appear on the bus, so at most
-one burst follows the error. The other streams are not affected.
+one burst of the command follows the error. The other command held by the
+stream and the other streams are not affected.
 
 Reset
 -----
 
 While ``i_rst_n`` is low, every VALID and READY output, on AXI4 and toward the
-clients, is low. Reset clears every stream, the arbiters, the outstanding
-counts and the W order queue, so transactions outstanding at reset are
-abandoned and the subordinate must be reset with the block. A command
+clients, is low. Reset clears every stream with the commands it holds, the arbiters, the
+outstanding counts and the W order queue, so transactions outstanding at
+reset are abandoned and the subordinate must be reset with the block. A command
 presented in the first cycle after reset is accepted in that cycle. Buffer
 contents are not reset.
 
@@ -168,8 +233,16 @@ file                           contents
                                registers, routing by ID
 ============================== ================================================
 
-All buffers are 4,096 bits or less, so the RAM wrapper builds them from flops,
-and 13,824 of the unit's flip-flops are buffer bits. The area and flip-flop
+The read buffers of streams 0 and 1 hold 128 beats of 64 bits, 8,192 bits
+each, so the RAM wrapper builds each of them from SRAM macros. The cheapest
+shape is two ``RM_IHPSG13_2P_256x32_c2_bm_bist`` macros side by side, half of
+their words unused, at 192,534 um\ :sup:`2` a buffer by the datasheet areas
+in ``stn_prim_pkg``. The four macros (0.385 mm\ :sup:`2`) replace the 8,192
+flip-flops of the former 64-beat buffers. Every beat written to or read from
+one of these buffers enables both macros of the buffer. The other buffers
+are 4,096 bits or less and stay in flops, which leaves 5,632 of the unit's
+flip-flops as buffer bits. The command queue adds two entries of counters and
+flags to each stream, under 300 flip-flops for the six streams. The area and flip-flop
 count of the unit from ``make synth`` are in the implementation note, section
 "Area by unit".
 
