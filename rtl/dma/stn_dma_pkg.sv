@@ -35,11 +35,14 @@ package stn_dma_pkg;
       AXI_ID_W'(STREAM_ENC_WR)
   };
 
-  // Buffer beats per stream. The LLR and soft-buffer reads hold four full bursts each, so the
-  // two of them can keep all eight read bursts in flight.
-  localparam int unsigned RD_BUFFER_BEATS[RD_STREAMS] = '{64, 64, 16};
+  // Buffer beats per stream. The LLR and soft-buffer reads hold eight full bursts each, so either
+  // of them alone can keep all eight read bursts in flight.
+  localparam int unsigned RD_BUFFER_BEATS[RD_STREAMS] = '{128, 128, 16};
   localparam int unsigned WR_BUFFER_BEATS[WR_STREAMS] = '{32, 16, 16};
 
+  localparam int unsigned CMD_SLOTS = 2;  // commands a stream holds
+  localparam int unsigned CMD_SLOTS_W = $clog2(CMD_SLOTS + 1);
+  localparam int unsigned CMD_INDEX_W = $clog2(CMD_SLOTS);
   localparam int unsigned WR_RESPONSES_MAX = 15;  // write bursts awaiting B, per stream
   localparam int unsigned W_ORDER_DEPTH = 8;  // write bursts awaiting their W beats
 

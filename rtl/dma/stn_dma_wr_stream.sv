@@ -45,14 +45,23 @@ module stn_dma_wr_stream
   localparam int unsigned QUEUED_W = $clog2(W_ORDER_DEPTH + 1);
   localparam int unsigned ENTRY_W = AXI_DATA_W + AXI_STRB_W;
 
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_RUN,
-    ST_DRAIN
-  } state_e;
+  // COMMAND QUEUE
+  // Slot 0 holds the oldest command. The youngest command held takes the client's beats and
+  // issues the bursts while open_r is set.
+  logic [CMD_SLOTS_W-1:0] held_r;
+  logic [CMD_SLOTS_W-1:0] held_nxt;
+  logic open_r;
+  logic open_nxt;
+  logic [CMD_SLOTS-1:0][QUEUED_W-1:0] unsent_r;  // bursts waiting for the W channel
+  logic [CMD_SLOTS-1:0][QUEUED_W-1:0] unsent_nxt;
+  logic [CMD_SLOTS-1:0][RESPONSES_W-1:0] unanswered_r;  // bursts waiting for B
+  logic [CMD_SLOTS-1:0][RESPONSES_W-1:0] unanswered_nxt;
+  logic [CMD_SLOTS-1:0] stop_r;  // ended by an error response or an abort
+  logic [CMD_SLOTS-1:0] stop_nxt;
+  logic [CMD_SLOTS-1:0] err_r;
+  logic [CMD_SLOTS-1:0] err_nxt;
 
-  state_e state_r;
-  state_e state_nxt;
+  // OPEN COMMAND
   logic [WORD_ADDR_W-1:0] word_addr_r;  // next burst
   logic [WORD_ADDR_W-1:0] word_addr_nxt;
   logic [CMD_BEATS_W-1:0] issue_left_r;  // beats not yet claimed by a burst
@@ -67,16 +76,25 @@ module stn_dma_wr_stream
   logic [AXI_STRB_W-1:0] strb_last_nxt;
   logic [COUNT_W-1:0] unclaimed_r;  // buffered beats not yet in a burst
   logic [COUNT_W-1:0] unclaimed_nxt;
+
+  // STREAM
   logic [QUEUED_W-1:0] queued_r;  // bursts waiting for the W channel
   logic [QUEUED_W-1:0] queued_nxt;
   logic [RESPONSES_W-1:0] responses_r;  // bursts waiting for B
   logic [RESPONSES_W-1:0] responses_nxt;
-  logic err_r;
-  logic err_nxt;
   logic done_r;
   logic done_nxt;
+  logic done_err_r;
+  logic done_err_nxt;
 
   logic cmd_accept;
+  logic [CMD_BEATS_W-1:0] cmd_beats;
+  logic [CMD_INDEX_W-1:0] open_slot;
+  logic [CMD_INDEX_W-1:0] sent_slot;
+  logic [CMD_INDEX_W-1:0] answer_slot;
+  logic [CMD_SLOTS_W-1:0] kept;
+  logic open_stopped;
+  logic head_open;
   logic client_beat;
   logic beat_push;
   logic [AXI_STRB_W-1:0] push_strb;
@@ -91,25 +109,31 @@ module stn_dma_wr_stream
   logic [COUNT_W-1:0] buffer_count;
 
   // CLIENT SIDE
-  assign o_cmd_ready = i_rst_n && (state_r == ST_IDLE);
+  // A further command is taken once the one held has claimed all its beats
+  assign o_cmd_ready = i_rst_n && ((held_r == '0) || ((held_r == CMD_SLOTS_W'(1)) && !open_r));
   assign cmd_accept  = i_cmd_valid && o_cmd_ready;
+  assign cmd_beats   = command_beats(i_cmd_addr[WORD_OFFSET_W-1:0], i_cmd_bytes);
 
-  // While draining, the rest of the command's data is taken and dropped
+  assign open_slot = CMD_INDEX_W'(held_r == CMD_SLOTS_W'(2));
+  assign open_stopped = open_r && stop_r[open_slot];
+  assign head_open = open_r && (held_r == CMD_SLOTS_W'(1));
+
+  // After an error or abort, the rest of the open command's data is taken and dropped
   always_comb begin
     o_ready = 1'b0;
-    if (i_rst_n && (accept_left_r != '0)) begin
-      if (state_r == ST_RUN) begin
+    if (i_rst_n && open_r && (accept_left_r != '0)) begin
+      if (!open_stopped) begin
         o_ready = buffer_push_ready;
-      end else if (state_r == ST_DRAIN) begin
+      end else begin
         o_ready = 1'b1;
       end
     end
   end
 
   assign client_beat = i_valid && o_ready;
-  assign beat_push = client_beat && (state_r == ST_RUN);
+  assign beat_push = client_beat && !open_stopped;
   assign o_done = done_r;
-  assign o_err = done_r && err_r;
+  assign o_err = done_r && done_err_r;
 
   // STROBES
   assign cmd_end_lane = i_cmd_addr[WORD_OFFSET_W-1:0] + i_cmd_bytes[WORD_OFFSET_W-1:0] - 1'b1;
@@ -131,7 +155,7 @@ module stn_dma_wr_stream
   // A burst is offered only when all its beats sit in the buffer
   assign o_req_addr = word_addr_r;
   assign o_req_beats = burst_beats(word_addr_r[PAGE_W-1:0], issue_left_r);
-  assign o_req_valid = (state_r == ST_RUN) && (issue_left_r != '0) &&
+  assign o_req_valid = open_r && !stop_r[open_slot] && (issue_left_r != '0) &&
       (unclaimed_r >= COUNT_W'(o_req_beats)) && (responses_r != RESPONSES_W'(WR_RESPONSES_MAX));
 
   // BEATS TOWARD THE W CHANNEL
@@ -140,12 +164,21 @@ module stn_dma_wr_stream
   assign o_beat_strb = buffer_pop_data[AXI_DATA_W+:AXI_STRB_W];
 
   // Beats not claimed by an issued burst are thrown away once the claimed ones have gone
-  assign buffer_flush = (state_r == ST_DRAIN) && (queued_r == '0) && buffer_pop_valid;
+  assign buffer_flush = open_stopped && (queued_r == '0) && buffer_pop_valid;
   assign buffer_pop = i_beat_pop || buffer_flush;
+
+  // W beats and responses of one stream come in burst order, and so in command order
+  assign sent_slot = CMD_INDEX_W'(unsent_r[0] == '0);
+  assign answer_slot = CMD_INDEX_W'(unanswered_r[0] == '0);
 
   // COMMAND STATE
   always_comb begin
-    state_nxt       = state_r;
+    held_nxt        = held_r;
+    open_nxt        = open_r;
+    unsent_nxt      = unsent_r;
+    unanswered_nxt  = unanswered_r;
+    stop_nxt        = stop_r;
+    err_nxt         = err_r;
     word_addr_nxt   = word_addr_r;
     issue_left_nxt  = issue_left_r;
     accept_left_nxt = accept_left_r;
@@ -155,8 +188,9 @@ module stn_dma_wr_stream
     unclaimed_nxt   = unclaimed_r;
     queued_nxt      = queued_r;
     responses_nxt   = responses_r;
-    err_nxt         = err_r;
     done_nxt        = 1'b0;
+    done_err_nxt    = done_err_r;
+    kept            = held_r;
 
     if (client_beat) begin
       accept_left_nxt = accept_left_r - 1'b1;
@@ -166,54 +200,86 @@ module stn_dma_wr_stream
     unclaimed_nxt = unclaimed_r + COUNT_W'(beat_push) - (i_req_grant ? COUNT_W'(o_req_beats) : '0);
 
     if (i_req_grant) begin
-      word_addr_nxt  = word_addr_r + WORD_ADDR_W'(o_req_beats);
+      word_addr_nxt = word_addr_r + WORD_ADDR_W'(o_req_beats);
       issue_left_nxt = issue_left_r - CMD_BEATS_W'(o_req_beats);
+      unsent_nxt[open_slot] = unsent_r[open_slot] + 1'b1;
+      unanswered_nxt[open_slot] = unanswered_r[open_slot] + 1'b1;
+      if (issue_left_r == CMD_BEATS_W'(o_req_beats)) begin
+        open_nxt = 1'b0;
+      end
     end
 
     queued_nxt = queued_r + QUEUED_W'(i_req_grant) - QUEUED_W'(i_burst_sent);
     responses_nxt = responses_r + RESPONSES_W'(i_req_grant) - RESPONSES_W'(i_resp_valid);
 
-    if (i_resp_valid && i_resp_err) begin
-      err_nxt = 1'b1;
+    if (i_burst_sent) begin
+      unsent_nxt[sent_slot] = unsent_nxt[sent_slot] - 1'b1;
     end
 
-    case (state_r)
-      ST_IDLE: begin
-        if (cmd_accept) begin
-          state_nxt = ST_RUN;
-          word_addr_nxt = i_cmd_addr[AXI_ADDR_W-1:WORD_OFFSET_W];
-          issue_left_nxt = command_beats(i_cmd_addr[WORD_OFFSET_W-1:0], i_cmd_bytes);
-          accept_left_nxt = command_beats(i_cmd_addr[WORD_OFFSET_W-1:0], i_cmd_bytes);
-          first_nxt = 1'b1;
-          unclaimed_nxt = '0;
-          strb_first_nxt = cmd_strb_first;
-          strb_last_nxt = cmd_strb_last;
-          err_nxt = 1'b0;
+    if (i_resp_valid) begin
+      unanswered_nxt[answer_slot] = unanswered_nxt[answer_slot] - 1'b1;
+      if (i_resp_err) begin
+        err_nxt[answer_slot]  = 1'b1;
+        stop_nxt[answer_slot] = 1'b1;
+      end
+    end
+
+    // An abort ends every command held before this cycle
+    if (i_abort) begin
+      for (int unsigned s = 0; s < CMD_SLOTS; s++) begin
+        if (CMD_SLOTS_W'(s) < held_r) begin
+          stop_nxt[s] = 1'b1;
         end
       end
-      ST_RUN: begin
-        if ((issue_left_r == '0) && (queued_r == '0) && (responses_r == '0)) begin
-          state_nxt = ST_IDLE;
-          done_nxt  = 1'b1;
-        end else if (i_abort || (i_resp_valid && i_resp_err)) begin
-          state_nxt = ST_DRAIN;
-        end
+    end
+
+    // Slot 0 ends when its bursts are sent and answered. If it is still open it was stopped,
+    // and its buffered beats must be gone as well.
+    if ((held_r != '0) && (unsent_r[0] == '0) && (unanswered_r[0] == '0) &&
+        (!head_open || (stop_r[0] && (buffer_count == '0)))) begin
+      done_nxt       = 1'b1;
+      done_err_nxt   = err_nxt[0];
+      kept           = held_r - 1'b1;
+      unsent_nxt[0]  = unsent_nxt[1];
+      unanswered_nxt[0] = unanswered_nxt[1];
+      stop_nxt[0]    = stop_nxt[1];
+      err_nxt[0]     = err_nxt[1];
+      unsent_nxt[1]  = '0;
+      unanswered_nxt[1] = '0;
+      stop_nxt[1]    = 1'b0;
+      err_nxt[1]     = 1'b0;
+      if (head_open) begin
+        open_nxt = 1'b0;
       end
-      ST_DRAIN: begin
-        if ((queued_r == '0) && (responses_r == '0) && (buffer_count == '0)) begin
-          state_nxt = ST_IDLE;
-          done_nxt  = 1'b1;
-        end
-      end
-      default: begin
-        state_nxt = ST_IDLE;
-      end
-    endcase
+    end
+
+    // New command behind the ones kept
+    held_nxt = kept;
+    if (cmd_accept) begin
+      held_nxt                      = kept + 1'b1;
+      open_nxt                      = 1'b1;
+      word_addr_nxt                 = i_cmd_addr[AXI_ADDR_W-1:WORD_OFFSET_W];
+      issue_left_nxt                = cmd_beats;
+      accept_left_nxt               = cmd_beats;
+      first_nxt                     = 1'b1;
+      unclaimed_nxt                 = '0;
+      strb_first_nxt                = cmd_strb_first;
+      strb_last_nxt                 = cmd_strb_last;
+      unsent_nxt[CMD_INDEX_W'(kept)]     = '0;
+      unanswered_nxt[CMD_INDEX_W'(kept)] = '0;
+      stop_nxt[CMD_INDEX_W'(kept)]       = 1'b0;
+      err_nxt[CMD_INDEX_W'(kept)]        = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= ST_IDLE;
+      held_r        <= '0;
+      open_r        <= 1'b0;
+      unsent_r      <= '0;
+      unanswered_r  <= '0;
+      stop_r        <= '0;
+      err_r         <= '0;
       word_addr_r   <= '0;
       issue_left_r  <= '0;
       accept_left_r <= '0;
@@ -223,10 +289,15 @@ module stn_dma_wr_stream
       unclaimed_r   <= '0;
       queued_r      <= '0;
       responses_r   <= '0;
-      err_r         <= 1'b0;
       done_r        <= 1'b0;
+      done_err_r    <= 1'b0;
     end else begin
-      state_r       <= state_nxt;
+      held_r        <= held_nxt;
+      open_r        <= open_nxt;
+      unsent_r      <= unsent_nxt;
+      unanswered_r  <= unanswered_nxt;
+      stop_r        <= stop_nxt;
+      err_r         <= err_nxt;
       word_addr_r   <= word_addr_nxt;
       issue_left_r  <= issue_left_nxt;
       accept_left_r <= accept_left_nxt;
@@ -236,8 +307,8 @@ module stn_dma_wr_stream
       unclaimed_r   <= unclaimed_nxt;
       queued_r      <= queued_nxt;
       responses_r   <= responses_nxt;
-      err_r         <= err_nxt;
       done_r        <= done_nxt;
+      done_err_r    <= done_err_nxt;
     end
   end
 
@@ -286,23 +357,51 @@ module stn_dma_wr_stream
 
   a_beats_accounted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r != ST_RUN) || (32'(unclaimed_r) + 32'(claimed_r) == 32'(buffer_count)));
+      (open_r && !open_stopped) ? (32'(unclaimed_r) + 32'(claimed_r) == 32'(buffer_count)) :
+      (open_r || (32'(claimed_r) == 32'(buffer_count))));
 
   a_claims_match_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r != ST_RUN) || (issue_left_r >= accept_left_r));
+      !(open_r && !open_stopped) || (issue_left_r >= accept_left_r));
 
   a_response_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_resp_valid || (responses_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_resp_valid || (responses_r != '0) && (unanswered_r[answer_slot] != '0));
 
   a_burst_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_burst_sent || (queued_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_burst_sent || (queued_r != '0) && (unsent_r[sent_slot] != '0));
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queued_r) <= W_ORDER_DEPTH);
 
-  a_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  // Queue bookkeeping: every burst waiting for W or B has its command
+  a_queue_accounted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(unsent_r[0]) + 32'(unsent_r[1]) == 32'(queued_r)) &&
+      (32'(unanswered_r[0]) + 32'(unanswered_r[1]) == 32'(responses_r)));
+
+  a_held_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(held_r) <= CMD_SLOTS);
+
+  a_free_slots_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((held_r != '0) || ((unanswered_r[0] == '0) && (unsent_r[0] == '0) && !stop_r[0])) &&
+      ((held_r == CMD_SLOTS_W'(2)) || ((unanswered_r[1] == '0) && (unsent_r[1] == '0) &&
+      !stop_r[1])));
+
+  a_open_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !open_r || (held_r != '0));
+
+  // Without an open command every buffered beat is claimed by a burst
+  a_idle_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (held_r != '0) || ((buffer_count == '0) && (responses_r == '0) && (queued_r == '0)));
+
+  // Every done pulse ends a command that the stream held, so two in a row need two commands
+  a_done_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_nxt |-> (held_r != '0) && (held_nxt == held_r - 1'b1 + CMD_SLOTS_W'(cmd_accept)));
 `endif
 
 endmodule
