@@ -1,4 +1,4 @@
-// Stream ownership, beat order, outstanding reads and error isolation of stn_dma at its ports.
+// Stream ownership, command and beat order, outstanding reads and error isolation of stn_dma.
 module stn_dma_props
   import stn_pkg::*;
   import stn_dma_pkg::*;
@@ -99,30 +99,48 @@ module stn_dma_props
       32'(reads_r) + 32'(o_axi_arvalid) <= READS_OUTSTANDING);
 
   // READ STREAMS
+  // Each stream holds up to two commands, slot 0 the oldest. The checker gives every AR burst,
+  // R beat and client beat of the stream's ID to a command by the order rules of the contract.
   for (genvar r = 0; r < RD_STREAMS; r++) begin : g_rd
-    logic                   accept;
-    logic                   take;
-    logic                   own_ar;
-    logic                   own_r;
-    logic                   busy_r;
-    logic [CMD_BEATS_W-1:0] beats_r;  // beats of the command
-    logic [CMD_BEATS_W-1:0] requested_r;  // beats asked for on AR
-    logic [CMD_BEATS_W-1:0] received_r;  // R beats of this ID
-    logic [CMD_BEATS_W-1:0] taken_r;  // beats handed to the client
-    logic [            3:0] bursts_r;  // bursts of this ID on the bus
-    logic                   error_r;
-    logic                   error_late_r;
-    logic                   abort_r;
-    logic [CMD_BEATS_W-1:0] watch_r;
-    logic                   watch_seen_r;
-    logic [  DATA_BITS-1:0] watch_data_r;
+    logic                                    accept;
+    logic                                    take;
+    logic                                    own_ar;
+    logic                                    own_r;
+    logic                                    ar_waiting;  // a burst of this ID in the AR register
+    logic                                    remaining;  // a command left after this cycle's done
+    logic [       CMD_INDEX_W-1:0]           ar_slot;
+    logic [       CMD_INDEX_W-1:0]           r_slot;
+    logic [       CMD_INDEX_W-1:0]           grant_slot;
+    logic [       CMD_INDEX_W-1:0]           take_slot;
+    logic [       CMD_SLOTS_W-1:0]           held_r;
+    logic                                    old_ar_r;  // the AR register holds a slot 0 burst
+    logic [         CMD_SLOTS-1:0][CMD_BEATS_W-1:0] beats_r;  // beats of the command
+    logic [         CMD_SLOTS-1:0][CMD_BEATS_W-1:0] requested_r;  // beats asked for on AR
+    logic [         CMD_SLOTS-1:0][CMD_BEATS_W-1:0] received_r;  // R beats of this ID
+    logic [         CMD_SLOTS-1:0][CMD_BEATS_W-1:0] taken_r;  // beats handed to the client
+    logic [         CMD_SLOTS-1:0]                  error_r;
+    logic [         CMD_SLOTS-1:0]                  error_late_r;
+    logic [         CMD_SLOTS-1:0]                  abort_r;
+    logic [         CMD_SLOTS-1:0][CMD_BEATS_W-1:0] watch_r;
+    logic [         CMD_SLOTS-1:0]                  watch_seen_r;
+    logic [         CMD_SLOTS-1:0][  DATA_BITS-1:0] watch_data_r;
+    logic [                   3:0]                  bursts_r;  // bursts of this ID on the bus
 
     assign accept = i_rd_cmd_valid[r] && o_rd_cmd_ready[r];
-    assign take   = o_rd_valid[r] && i_rd_ready[r];
+    assign take = o_rd_valid[r] && i_rd_ready[r];
     assign own_ar = ar_handshake && (o_axi_arid == RD_STREAM_ID[r]);
-    assign own_r  = r_handshake && (i_axi_rid == RD_STREAM_ID[r]);
+    assign own_r = r_handshake && (i_axi_rid == RD_STREAM_ID[r]);
+    assign ar_waiting = o_axi_arvalid && (o_axi_arid == RD_STREAM_ID[r]);
+    assign remaining = held_r > CMD_SLOTS_W'(o_rd_done[r]);
 
-    // Watched beat of the command, any index in a proof and a pseudo-random one in simulation.
+    // Slot 1 issues once slot 0 has stopped issuing, except for a burst already in the register
+    assign ar_slot = CMD_INDEX_W'((held_r == CMD_SLOTS_W'(2)) && !old_ar_r);
+    assign grant_slot = CMD_INDEX_W'(held_r == CMD_SLOTS_W'(2));
+    assign r_slot = CMD_INDEX_W'(received_r[0] == requested_r[0]);
+    // In the cycle of a done pulse the beat handed over is the next command's
+    assign take_slot = CMD_INDEX_W'(o_rd_done[r]);
+
+    // Watched beat of each command, any index in a proof and a pseudo-random one in simulation.
     // The simulation pick avoids $urandom so the testbench keeps its random sequence.
 `ifdef FORMAL
     logic [CMD_BEATS_W-1:0] watch_pick;  // undriven, so the solver chooses it
@@ -135,207 +153,364 @@ module stn_dma_props
 `endif
 
     always_ff @(posedge i_clk) begin
-      if (accept) begin
-        watch_r <= watch_pick;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        busy_r       <= 1'b0;
+        held_r       <= '0;
+        old_ar_r     <= 1'b0;
         beats_r      <= '0;
         requested_r  <= '0;
         received_r   <= '0;
         taken_r      <= '0;
+        error_r      <= '0;
+        error_late_r <= '0;
+        abort_r      <= '0;
+        watch_r      <= '0;
+        watch_seen_r <= '0;
         bursts_r     <= '0;
-        error_r      <= 1'b0;
-        error_late_r <= 1'b0;
-        abort_r      <= 1'b0;
-        watch_seen_r <= 1'b0;
       end else begin
+        logic [CMD_SLOTS-1:0][CMD_BEATS_W-1:0] beats;
+        logic [CMD_SLOTS-1:0][CMD_BEATS_W-1:0] requested;
+        logic [CMD_SLOTS-1:0][CMD_BEATS_W-1:0] received;
+        logic [CMD_SLOTS-1:0][CMD_BEATS_W-1:0] taken;
+        logic [CMD_SLOTS-1:0] error;
+        logic [CMD_SLOTS-1:0] error_late;
+        logic [CMD_SLOTS-1:0] abort;
+        logic [CMD_SLOTS-1:0][CMD_BEATS_W-1:0] watch;
+        logic [CMD_SLOTS-1:0] watch_seen;
+        logic [CMD_SLOTS-1:0][DATA_BITS-1:0] watch_data;
+        logic [CMD_SLOTS_W-1:0] held;
+        logic old_ar;
+
+        beats      = beats_r;
+        requested  = requested_r;
+        received   = received_r;
+        taken      = taken_r;
+        error      = error_r;
+        error_late = error_r;
+        abort      = abort_r;
+        watch      = watch_r;
+        watch_seen = watch_seen_r;
+        watch_data = watch_data_r;
+        held       = held_r;
+        old_ar     = old_ar_r;
+
         bursts_r <= bursts_r + 4'(own_ar) - 4'(own_r && i_axi_rlast);
-        error_late_r <= error_r;
-        if (accept) begin
-          busy_r       <= 1'b1;
-          beats_r      <= command_beats(i_rd_cmd_addr[r][WORD_OFFSET_W-1:0], i_rd_cmd_bytes[r]);
-          requested_r  <= '0;
-          received_r   <= '0;
-          taken_r      <= '0;
-          error_r      <= 1'b0;
-          error_late_r <= 1'b0;
-          abort_r      <= 1'b0;
-          watch_seen_r <= 1'b0;
-        end else begin
-          if (o_rd_done[r]) begin
-            busy_r <= 1'b0;
+
+        if (own_ar) begin
+          requested[ar_slot] = requested[ar_slot] + ar_beats;
+          old_ar = 1'b0;
+        end
+        if (own_r) begin
+          if (received[r_slot] == watch[r_slot]) begin
+            watch_seen[r_slot] = 1'b1;
+            watch_data[r_slot] = i_axi_rdata[DATA_BITS-1:0];
           end
-          if (own_ar) begin
-            requested_r <= requested_r + ar_beats;
-          end
-          if (own_r) begin
-            received_r <= received_r + 1'b1;
-          end
-          if (take) begin
-            taken_r <= taken_r + 1'b1;
-          end
-          if (own_r && i_axi_rresp[1]) begin
-            error_r <= 1'b1;
-          end
-          if (busy_r && i_rd_abort[r]) begin
-            abort_r <= 1'b1;
-          end
-          if (own_r && (received_r == watch_r)) begin
-            watch_seen_r <= 1'b1;
+          received[r_slot] = received[r_slot] + 1'b1;
+          if (i_axi_rresp[1]) begin
+            error[r_slot] = 1'b1;
           end
         end
-      end
-    end
+        if (take) begin
+          taken[take_slot] = taken[take_slot] + 1'b1;
+        end
+        if (i_rd_abort[r]) begin
+          for (int unsigned s = 0; s < CMD_SLOTS; s++) begin
+            if (CMD_SLOTS_W'(s) < held_r) begin
+              abort[s] = 1'b1;
+            end
+          end
+        end
 
-    always_ff @(posedge i_clk) begin
-      if (own_r && (received_r == watch_r)) begin
-        watch_data_r <= i_axi_rdata[DATA_BITS-1:0];
+        if (o_rd_done[r] && (held_r != '0)) begin
+          held = held_r - 1'b1;
+          beats[0] = beats[1];
+          requested[0] = requested[1];
+          received[0] = received[1];
+          taken[0] = taken[1];
+          error[0] = error[1];
+          error_late[0] = error_late[1];
+          abort[0] = abort[1];
+          watch[0] = watch[1];
+          watch_seen[0] = watch_seen[1];
+          watch_data[0] = watch_data[1];
+          requested[1] = '0;
+          received[1] = '0;
+          error[1] = 1'b0;
+          error_late[1] = 1'b0;
+        end
+
+        if (accept && (held < CMD_SLOTS_W'(CMD_SLOTS))) begin
+          beats[CMD_INDEX_W'(held)] = command_beats(i_rd_cmd_addr[r][WORD_OFFSET_W-1:0],
+                                                    i_rd_cmd_bytes[r]);
+          requested[CMD_INDEX_W'(held)] = '0;
+          received[CMD_INDEX_W'(held)] = '0;
+          taken[CMD_INDEX_W'(held)] = '0;
+          error[CMD_INDEX_W'(held)] = 1'b0;
+          error_late[CMD_INDEX_W'(held)] = 1'b0;
+          abort[CMD_INDEX_W'(held)] = 1'b0;
+          watch[CMD_INDEX_W'(held)] = watch_pick;
+          watch_seen[CMD_INDEX_W'(held)] = 1'b0;
+          // A burst of the older command can still wait in the AR register
+          if (held != '0) begin
+            old_ar = ar_waiting && !i_axi_arready;
+          end
+          held = held + 1'b1;
+        end
+
+        held_r       <= held;
+        old_ar_r     <= old_ar;
+        beats_r      <= beats;
+        requested_r  <= requested;
+        received_r   <= received;
+        taken_r      <= taken;
+        error_r      <= error;
+        error_late_r <= error_late;
+        abort_r      <= abort;
+        watch_r      <= watch;
+        watch_seen_r <= watch_seen;
+        watch_data_r <= watch_data;
       end
     end
 
     if (CHECK_READS[r]) begin : g_check
-      // A command starts with no burst of its ID in the AR register or on the bus
+      // A stream holds at most two commands, and a done ends one that it holds
+      p_rd_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (!accept || (held_r - CMD_SLOTS_W'(o_rd_done[r]) < CMD_SLOTS_W'(CMD_SLOTS))) &&
+          (!o_rd_done[r] || (held_r != '0)));
+
+      // A command taken by an empty stream finds no burst of its ID in the AR register or on
+      // the bus, and a second command finds the first one issuing nothing more
       p_rd_start_clean :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !accept || ((bursts_r == '0) && !(o_axi_arvalid && (o_axi_arid == RD_STREAM_ID[r]))));
+          !accept || remaining || ((bursts_r == '0) && !ar_waiting));
 
       p_rd_request_in_command :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !own_ar || (busy_r && (32'(requested_r) + 32'(ar_beats) <= 32'(beats_r))));
+          !own_ar || ((held_r > CMD_SLOTS_W'(ar_slot)) &&
+          (32'(requested_r[ar_slot]) + 32'(ar_beats) <= 32'(beats_r[ar_slot]))));
+
+      // R beats of the ID go to the commands in order, so the second command's beats come
+      // only after every beat the first one asked for
+      p_rd_beat_in_command :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !own_r || (held_r > CMD_SLOTS_W'(r_slot)) &&
+          (received_r[r_slot] < requested_r[r_slot]));
 
       // Each beat handed over was received for this ID in this command, and is its next one
       p_rd_take_received :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !take || (busy_r && (taken_r < received_r) && (taken_r < beats_r)));
+          !take || ((held_r > CMD_SLOTS_W'(take_slot)) &&
+          (taken_r[take_slot] < received_r[take_slot]) &&
+          (taken_r[take_slot] < beats_r[take_slot])));
 
       if (CHECK_DATA) begin : g_data
         p_rd_watched_beat :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
-            !(take && (taken_r == watch_r)) ||
-            (watch_seen_r && (o_rd_data[r][DATA_BITS-1:0] == watch_data_r)));
+            !(take && (taken_r[take_slot] == watch_r[take_slot])) ||
+            (watch_seen_r[take_slot] &&
+            (o_rd_data[r][DATA_BITS-1:0] == watch_data_r[take_slot])));
       end
 
       p_rd_last :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !take || (o_rd_last[r] == (32'(taken_r) + 1 == 32'(beats_r))));
+          !take || (o_rd_last[r] == (32'(taken_r[take_slot]) + 1 == 32'(beats_r[take_slot]))));
 
       // Done leaves nothing of the command on the bus, and a clean done delivered every beat
       p_rd_done_drained :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !o_rd_done[r] || (busy_r && (bursts_r == '0) &&
-          !(o_axi_arvalid && (o_axi_arid == RD_STREAM_ID[r]))));
+          !o_rd_done[r] || ((received_r[0] == requested_r[0]) &&
+          ((held_r == CMD_SLOTS_W'(2)) ? !old_ar_r : !ar_waiting)));
 
       p_rd_done_complete :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !(o_rd_done[r] && !error_r && !abort_r) || (taken_r == beats_r));
+          !(o_rd_done[r] && !error_r[0] && !abort_r[0]) || (taken_r[0] == beats_r[0]));
 
-      // The error flag reports this stream's own error responses and nothing else
+      // The error flag reports the command's own error responses and nothing else
       p_rd_error_own :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !o_rd_done[r] || (o_rd_err[r] == error_r));
+          !o_rd_done[r] || (o_rd_err[r] == error_r[0]));
 
-      // Two cycles after an error response the stream neither delivers nor asks for more
+      // Two cycles after an error response the command neither delivers nor asks for more
       p_rd_error_stops :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !error_late_r || (!take && !rd_grant[r]));
+          !(error_late_r[take_slot] && take) && !(error_late_r[grant_slot] && rd_grant[r]));
     end
   end
 
   // WRITE STREAMS
   for (genvar w = 0; w < WR_STREAMS; w++) begin : g_wr
-    logic                   accept;
-    logic                   take;
-    logic                   own_aw;
-    logic                   own_b;
-    logic                   busy_r;
-    logic [CMD_BEATS_W-1:0] beats_r;
-    logic [CMD_BEATS_W-1:0] taken_r;  // beats taken from the client
-    logic [CMD_BEATS_W-1:0] addressed_r;  // beats of bursts accepted on AW
-    logic [     OWED_W-1:0] owed_r;  // bursts of this ID waiting for B
-    logic                   error_r;
-    logic                   error_late_r;
-    logic                   abort_r;
+    logic                                           accept;
+    logic                                           take;
+    logic                                           own_aw;
+    logic                                           own_b;
+    logic                                           aw_waiting;
+    logic                                           remaining;
+    logic [CMD_INDEX_W-1:0]                         aw_slot;
+    logic [CMD_INDEX_W-1:0]                         b_slot;
+    logic [CMD_INDEX_W-1:0]                         open_slot;
+    logic [CMD_SLOTS_W-1:0]                         held_r;
+    logic                                           old_aw_r;
+    logic [  CMD_SLOTS-1:0][CMD_BEATS_W-1:0]        beats_r;
+    logic [  CMD_SLOTS-1:0][CMD_BEATS_W-1:0]        taken_r;  // beats taken from the client
+    logic [  CMD_SLOTS-1:0][CMD_BEATS_W-1:0]        addressed_r;  // beats of bursts accepted on AW
+    logic [  CMD_SLOTS-1:0][     OWED_W-1:0]        owed_r;  // bursts waiting for B
+    logic [  CMD_SLOTS-1:0]                         error_r;
+    logic [  CMD_SLOTS-1:0]                         error_late_r;
+    logic [  CMD_SLOTS-1:0]                         abort_r;
 
     assign accept = i_wr_cmd_valid[w] && o_wr_cmd_ready[w];
-    assign take   = i_wr_valid[w] && o_wr_ready[w];
+    assign take = i_wr_valid[w] && o_wr_ready[w];
     assign own_aw = aw_handshake && (o_axi_awid == WR_STREAM_ID[w]);
-    assign own_b  = b_handshake && (i_axi_bid == WR_STREAM_ID[w]);
+    assign own_b = b_handshake && (i_axi_bid == WR_STREAM_ID[w]);
+    assign aw_waiting = o_axi_awvalid && (o_axi_awid == WR_STREAM_ID[w]);
+    assign remaining = held_r > CMD_SLOTS_W'(o_wr_done[w]);
+
+    assign aw_slot = CMD_INDEX_W'((held_r == CMD_SLOTS_W'(2)) && !old_aw_r);
+    assign open_slot = CMD_INDEX_W'(held_r == CMD_SLOTS_W'(2));
+    assign b_slot = CMD_INDEX_W'(owed_r[0] == '0);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        busy_r       <= 1'b0;
+        held_r       <= '0;
+        old_aw_r     <= 1'b0;
         beats_r      <= '0;
         taken_r      <= '0;
         addressed_r  <= '0;
         owed_r       <= '0;
-        error_r      <= 1'b0;
-        error_late_r <= 1'b0;
-        abort_r      <= 1'b0;
+        error_r      <= '0;
+        error_late_r <= '0;
+        abort_r      <= '0;
       end else begin
-        owed_r <= owed_r + OWED_W'(own_aw) - OWED_W'(own_b);
-        error_late_r <= error_r;
-        if (accept) begin
-          busy_r       <= 1'b1;
-          beats_r      <= command_beats(i_wr_cmd_addr[w][WORD_OFFSET_W-1:0], i_wr_cmd_bytes[w]);
-          taken_r      <= '0;
-          addressed_r  <= '0;
-          error_r      <= 1'b0;
-          error_late_r <= 1'b0;
-          abort_r      <= 1'b0;
-        end else begin
-          if (o_wr_done[w]) begin
-            busy_r <= 1'b0;
-          end
-          if (take) begin
-            taken_r <= taken_r + 1'b1;
-          end
-          if (own_aw) begin
-            addressed_r <= addressed_r + aw_beats;
-          end
-          if (own_b && i_axi_bresp[1]) begin
-            error_r <= 1'b1;
-          end
-          if (busy_r && i_wr_abort[w]) begin
-            abort_r <= 1'b1;
+        logic [CMD_SLOTS-1:0][CMD_BEATS_W-1:0] beats;
+        logic [CMD_SLOTS-1:0][CMD_BEATS_W-1:0] taken;
+        logic [CMD_SLOTS-1:0][CMD_BEATS_W-1:0] addressed;
+        logic [CMD_SLOTS-1:0][OWED_W-1:0] owed;
+        logic [CMD_SLOTS-1:0] error;
+        logic [CMD_SLOTS-1:0] error_late;
+        logic [CMD_SLOTS-1:0] abort;
+        logic [CMD_SLOTS_W-1:0] held;
+        logic old_aw;
+
+        beats      = beats_r;
+        taken      = taken_r;
+        addressed  = addressed_r;
+        owed       = owed_r;
+        error      = error_r;
+        error_late = error_r;
+        abort      = abort_r;
+        held       = held_r;
+        old_aw     = old_aw_r;
+
+        if (take) begin
+          taken[open_slot] = taken[open_slot] + 1'b1;
+        end
+        if (own_aw) begin
+          addressed[aw_slot] = addressed[aw_slot] + aw_beats;
+          owed[aw_slot] = owed[aw_slot] + 1'b1;
+          old_aw = 1'b0;
+        end
+        if (own_b) begin
+          owed[b_slot] = owed[b_slot] - 1'b1;
+          if (i_axi_bresp[1]) begin
+            error[b_slot] = 1'b1;
           end
         end
+        if (i_wr_abort[w]) begin
+          for (int unsigned s = 0; s < CMD_SLOTS; s++) begin
+            if (CMD_SLOTS_W'(s) < held_r) begin
+              abort[s] = 1'b1;
+            end
+          end
+        end
+
+        if (o_wr_done[w] && (held_r != '0)) begin
+          held = held_r - 1'b1;
+          beats[0] = beats[1];
+          taken[0] = taken[1];
+          addressed[0] = addressed[1];
+          owed[0] = owed[1];
+          error[0] = error[1];
+          error_late[0] = error_late[1];
+          abort[0] = abort[1];
+          taken[1] = '0;
+          addressed[1] = '0;
+          owed[1] = '0;
+          error[1] = 1'b0;
+          error_late[1] = 1'b0;
+        end
+
+        if (accept && (held < CMD_SLOTS_W'(CMD_SLOTS))) begin
+          beats[CMD_INDEX_W'(held)] = command_beats(i_wr_cmd_addr[w][WORD_OFFSET_W-1:0],
+                                                    i_wr_cmd_bytes[w]);
+          taken[CMD_INDEX_W'(held)] = '0;
+          addressed[CMD_INDEX_W'(held)] = '0;
+          owed[CMD_INDEX_W'(held)] = '0;
+          error[CMD_INDEX_W'(held)] = 1'b0;
+          error_late[CMD_INDEX_W'(held)] = 1'b0;
+          abort[CMD_INDEX_W'(held)] = 1'b0;
+          if (held != '0) begin
+            old_aw = aw_waiting && !i_axi_awready;
+          end
+          held = held + 1'b1;
+        end
+
+        held_r       <= held;
+        old_aw_r     <= old_aw;
+        beats_r      <= beats;
+        taken_r      <= taken;
+        addressed_r  <= addressed;
+        owed_r       <= owed;
+        error_r      <= error;
+        error_late_r <= error_late;
+        abort_r      <= abort;
       end
     end
 
     if (CHECK_WRITES[w]) begin : g_check
+      p_wr_held :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (!accept || (held_r - CMD_SLOTS_W'(o_wr_done[w]) < CMD_SLOTS_W'(CMD_SLOTS))) &&
+          (!o_wr_done[w] || (held_r != '0)));
+
+      // A command taken by an empty stream finds no response of its ID owed and no burst of
+      // its ID in the AW register, and a second one finds every beat of the first one taken
       p_wr_start_clean :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !accept || ((owed_r == '0) && !(o_axi_awvalid && (o_axi_awid == WR_STREAM_ID[w]))));
+          !accept || (remaining ? (taken_r[CMD_INDEX_W'(o_wr_done[w])] ==
+          beats_r[CMD_INDEX_W'(o_wr_done[w])]) :
+          ((owed_r[0] == '0) && (owed_r[1] == '0) && !aw_waiting)));
 
       p_wr_take_in_command :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !take || (busy_r && (taken_r < beats_r)));
+          !take || ((held_r != '0) && (taken_r[open_slot] < beats_r[open_slot])));
 
       // A write address goes out only for beats the client has already handed over
       p_wr_address_buffered :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !own_aw || (busy_r && (32'(addressed_r) + 32'(aw_beats) <= 32'(taken_r))));
+          !own_aw || ((held_r > CMD_SLOTS_W'(aw_slot)) &&
+          (32'(addressed_r[aw_slot]) + 32'(aw_beats) <= 32'(taken_r[aw_slot]))));
+
+      p_wr_response_in_command :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !own_b || ((held_r > CMD_SLOTS_W'(b_slot)) && (owed_r[b_slot] != '0)));
 
       // Done waits for the response of every burst of the command
       p_wr_done_answered :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !o_wr_done[w] || (busy_r && (owed_r == '0) &&
-          !(o_axi_awvalid && (o_axi_awid == WR_STREAM_ID[w]))));
+          !o_wr_done[w] || ((owed_r[0] == '0) &&
+          ((held_r == CMD_SLOTS_W'(2)) ? !old_aw_r : !aw_waiting)));
 
       p_wr_done_complete :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !(o_wr_done[w] && !error_r && !abort_r) || (addressed_r == beats_r));
+          !(o_wr_done[w] && !error_r[0] && !abort_r[0]) || (addressed_r[0] == beats_r[0]));
 
       p_wr_error_own :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !o_wr_done[w] || (o_wr_err[w] == error_r));
+          !o_wr_done[w] || (o_wr_err[w] == error_r[0]));
 
       p_wr_error_stops :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !error_late_r || !wr_grant[w]);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(error_late_r[open_slot] && wr_grant[w]));
     end
   end
 
