@@ -406,6 +406,21 @@ package stn_dma_tb_pkg;
     endtask
   endclass
 
+  // Two commands of one stream may be in flight together when their ranges, widened by the
+  // guard bytes and a word, do not meet, so every burst and byte belongs to one of them
+  function automatic bit apart(int unsigned addr_a, int unsigned bytes_a, int unsigned addr_b,
+                               int unsigned bytes_b);
+    longint margin = GUARD_BYTES + WORD_BYTES;
+    return (longint'(addr_a) + bytes_a + margin <= longint'(addr_b)) ||
+        (longint'(addr_b) + bytes_b + margin <= longint'(addr_a));
+  endfunction
+
+  function automatic bit in_command(int unsigned addr, int unsigned cmd_addr,
+                                    int unsigned cmd_bytes);
+    int unsigned word = cmd_addr & ~(WORD_BYTES - 1);
+    return addr >= word && addr < word + WORD_BYTES * beats_of(cmd_addr, cmd_bytes);
+  endfunction
+
   // READ CLIENT
   class rd_cmd_t;
     int unsigned addr;
@@ -416,6 +431,7 @@ package stn_dma_tb_pkg;
     int unsigned beats;
     bit err;
     bit finished;
+    bit aborted;  // an abort pulse came while the stream held it
   endclass
 
   class rd_client;
@@ -424,14 +440,14 @@ package stn_dma_tb_pkg;
     int unsigned index;
     int unsigned ready_pct = 100;
     int unsigned cmd_gap_max = 0;
+    bit pipeline = 1;  // give the next command while one is held
 
     rd_cmd_t pending[$];
     rd_cmd_t finished[$];
-    rd_cmd_t cur;
-    bit busy;
-    bit abort_sent;
-    bit abort_done;
+    rd_cmd_t held[$];
+    bit abort_now;
     int unsigned gap;
+    int unsigned overlaps;  // commands accepted while another one was held
     int errors;
 
     function new(dma_vif_t vif, axi_mem_model model, int unsigned index);
@@ -455,21 +471,29 @@ package stn_dma_tb_pkg;
     endfunction
 
     function bit idle();
-      return !busy && pending.size() == 0;
+      return held.size() == 0 && pending.size() == 0;
     endfunction
 
     function void clear();
-      busy = 0;
-      cur  = null;
-      gap  = 0;
+      held.delete();
+      gap = 0;
+      overlaps = 0;
       pending.delete();
       finished.delete();
+    endfunction
+
+    function bit may_present();
+      if (pending.size() == 0) return 0;
+      if (held.size() == 0) return 1;
+      return pipeline && held.size() == 1 &&
+          apart(held[0].addr, held[0].bytes, pending[0].addr, pending[0].bytes);
     endfunction
 
     function void drive();
       vif.rd_cmd_valid[index] = 0;
       vif.rd_abort[index] = 0;
-      if (!busy && pending.size() != 0) begin
+      abort_now = 0;
+      if (may_present()) begin
         if (gap != 0) begin
           gap--;
         end else begin
@@ -478,21 +502,54 @@ package stn_dma_tb_pkg;
           vif.rd_cmd_bytes[index] = DMA_BYTES_W'(pending[0].bytes);
         end
       end
-      if (busy && cur.abort_after >= 0 && !abort_sent && cur.beats >= cur.abort_after) begin
+      if (held.size() != 0 && held[0].abort_after >= 0 && !held[0].aborted &&
+          held[0].beats >= held[0].abort_after) begin
         vif.rd_abort[index] = 1;
-        abort_sent = 1;
+        abort_now = 1;
       end
       vif.rd_ready[index] = percent(ready_pct);
     endfunction
 
+    // The pending bursts of a finished command, in the model or in the AR register
+    function int unsigned bursts_left(rd_cmd_t c);
+      int unsigned n = 0;
+      foreach (model.rd_q[RD_ID[index]][i]) begin
+        if (in_command(model.rd_q[RD_ID[index]][i].addr, c.addr, c.bytes)) n++;
+      end
+      if (vif.arvalid && vif.arid == AXI_ID_W'(RD_ID[index]) &&
+          in_command(vif.araddr, c.addr, c.bytes)) begin
+        n++;
+      end
+      return n;
+    endfunction
+
     function void sample ();
       int unsigned edge_cycle = vif.cycle + 1;
-      if (vif.rd_valid[index] && !busy) fail("data valid without a command");
+      if (vif.rd_valid[index] && held.size() - vif.rd_done[index] == 0) begin
+        fail("data valid without a command");
+      end
 
-      if (vif.rd_valid[index] && vif.rd_ready[index] && busy) begin
+      // A done ends the oldest command first, because the beat of its cycle may be the next one's
+      if (vif.rd_err[index] && !vif.rd_done[index]) fail("err without done");
+      if (vif.rd_done[index]) begin
+        if (held.size() == 0) begin
+          fail("done without a command");
+        end else begin
+          rd_cmd_t cur = held.pop_front();
+          cur.err = vif.rd_err[index];
+          cur.done_cycle = edge_cycle;
+          if (bursts_left(cur) != 0) fail("done while reads of the command are outstanding");
+          cur.finished = 1;
+          finished.push_back(cur);
+          if (held.size() == 0) gap = $urandom_range(cmd_gap_max, 0);
+        end
+      end
+
+      if (vif.rd_valid[index] && vif.rd_ready[index] && held.size() != 0) begin
+        rd_cmd_t cur = held[0];
         int unsigned total = beats_of(cur.addr, cur.bytes);
         int unsigned word = (cur.addr & ~(WORD_BYTES - 1)) + WORD_BYTES * cur.beats;
-        if (abort_done) fail("data delivered after the abort");
+        if (cur.aborted) fail("data delivered after the abort");
         if (cur.beats >= total) fail("more beats than the command holds");
         if (vif.rd_last[index] !== (cur.beats == total - 1)) begin
           fail($sformatf("last %0d on beat %0d of %0d", vif.rd_last[index], cur.beats, total));
@@ -509,34 +566,19 @@ package stn_dma_tb_pkg;
         end
         cur.beats++;
       end
-      if (abort_sent) abort_done = 1;
 
-      if (vif.rd_err[index] && !vif.rd_done[index]) fail("err without done");
-      if (vif.rd_done[index]) begin
-        if (!busy) begin
-          fail("done without a command");
-        end else begin
-          cur.err = vif.rd_err[index];
-          cur.done_cycle = edge_cycle;
-          if (model.reads_pending(
-                  RD_ID[index]
-              ) != 0 || (vif.arvalid && vif.arid == AXI_ID_W'(RD_ID[index]))) begin
-            fail("done while reads of the stream are outstanding");
-          end
-          cur.finished = 1;
-          finished.push_back(cur);
-          busy = 0;
-          gap  = $urandom_range(cmd_gap_max, 0);
-        end
+      // An abort ends every command held before its cycle
+      foreach (held[i]) begin
+        if (abort_now) held[i].aborted = 1;
       end
 
       if (vif.rd_cmd_valid[index] && vif.rd_cmd_ready[index]) begin
-        cur = pending.pop_front();
+        rd_cmd_t cur = pending.pop_front();
+        if (held.size() >= 2) fail("a third command accepted");
+        if (held.size() != 0) overlaps++;
         cur.accept_cycle = edge_cycle;
         cur.beats = 0;
-        busy = 1;
-        abort_sent = 0;
-        abort_done = 0;
+        held.push_back(cur);
       end
     endfunction
 
@@ -544,8 +586,7 @@ package stn_dma_tb_pkg;
       forever begin
         @(negedge vif.clk);
         if (vif.rst_n !== 1'b1) begin
-          busy = 0;
-          cur = null;
+          held.delete();
           vif.rd_cmd_valid[index] = 0;
           vif.rd_abort[index] = 0;
           vif.rd_ready[index] = 0;
@@ -575,6 +616,7 @@ package stn_dma_tb_pkg;
     int unsigned beats;
     bit err;
     bit finished;
+    bit aborted;
   endclass
 
   class wr_client;
@@ -583,14 +625,15 @@ package stn_dma_tb_pkg;
     int unsigned index;
     int unsigned valid_pct = 100;
     int unsigned cmd_gap_max = 0;
+    bit pipeline = 1;
 
     wr_cmd_t pending[$];
     wr_cmd_t finished[$];
-    wr_cmd_t cur;
-    bit busy;
-    bit abort_sent;
+    wr_cmd_t held[$];
+    bit abort_now;
     bit holding;
     int unsigned gap;
+    int unsigned overlaps;
     int errors;
 
     function new(dma_vif_t vif, axi_mem_model model, int unsigned index);
@@ -616,19 +659,35 @@ package stn_dma_tb_pkg;
     endfunction
 
     function bit idle();
-      return !busy && pending.size() == 0;
+      return held.size() == 0 && pending.size() == 0;
     endfunction
 
     function void clear();
-      busy = 0;
-      cur  = null;
-      gap  = 0;
+      held.delete();
+      gap = 0;
+      overlaps = 0;
+      holding = 0;
       pending.delete();
       finished.delete();
     endfunction
 
+    function bit may_present();
+      if (pending.size() == 0) return 0;
+      if (held.size() == 0) return 1;
+      return pipeline && held.size() == 1 &&
+          apart(held[0].addr, held[0].bytes, pending[0].addr, pending[0].bytes);
+    endfunction
+
+    // The stream takes the beats of its commands in order
+    function int data_index();
+      foreach (held[i]) begin
+        if (held[i].beats < beats_of(held[i].addr, held[i].bytes)) return i;
+      end
+      return -1;
+    endfunction
+
     // Lanes outside the command carry junk that the strobes must mask
-    function logic [AXI_DATA_W-1:0] beat_data(int unsigned beat);
+    function logic [AXI_DATA_W-1:0] beat_data(wr_cmd_t cur, int unsigned beat);
       logic [AXI_DATA_W-1:0] data;
       int unsigned word = (cur.addr & ~(WORD_BYTES - 1)) + WORD_BYTES * beat;
       for (int j = 0; j < WORD_BYTES; j++) begin
@@ -643,9 +702,11 @@ package stn_dma_tb_pkg;
     endfunction
 
     function void drive();
+      int k = data_index();
       vif.wr_cmd_valid[index] = 0;
       vif.wr_abort[index] = 0;
-      if (!busy && pending.size() != 0) begin
+      abort_now = 0;
+      if (may_present()) begin
         if (gap != 0) begin
           gap--;
         end else begin
@@ -654,18 +715,19 @@ package stn_dma_tb_pkg;
           vif.wr_cmd_bytes[index] = DMA_BYTES_W'(pending[0].bytes);
         end
       end
-      if (busy && cur.abort_after >= 0 && !abort_sent && cur.beats >= cur.abort_after) begin
+      if (k >= 0 && held[k].abort_after >= 0 && !held[k].aborted &&
+          held[k].beats >= held[k].abort_after) begin
         vif.wr_abort[index] = 1;
-        abort_sent = 1;
+        abort_now = 1;
       end
-      if (busy && !holding && cur.beats < beats_of(cur.addr, cur.bytes) && percent(valid_pct)) begin
-        vif.wr_data[index] = beat_data(cur.beats);
+      if (k >= 0 && !holding && percent(valid_pct)) begin
+        vif.wr_data[index] = beat_data(held[k], held[k].beats);
         holding = 1;
       end
       vif.wr_valid[index] = holding;
     endfunction
 
-    function void check_memory();
+    function void check_memory(wr_cmd_t cur);
       for (int unsigned i = 0; i < cur.bytes; i++) begin
         if (model.read_byte(cur.addr + i) !== cur.payload[i]) begin
           fail($sformatf(
@@ -689,50 +751,73 @@ package stn_dma_tb_pkg;
       end
     endfunction
 
+    // Bursts of a finished command still waiting for W beats or a response, or in the AW
+    // register
+    function int unsigned bursts_left(wr_cmd_t c);
+      int unsigned n = 0;
+      int unsigned id = WR_ID[index];
+      foreach (model.aw_q[i]) begin
+        if (model.aw_q[i].id == id && in_command(model.aw_q[i].addr, c.addr, c.bytes)) n++;
+      end
+      foreach (model.b_q[id][i]) begin
+        if (in_command(model.b_q[id][i].addr, c.addr, c.bytes)) n++;
+      end
+      if (model.b_active && model.b_cur.id == id && in_command(model.b_cur.addr, c.addr, c.bytes))
+      begin
+        n++;
+      end
+      if (vif.awvalid && vif.awid == AXI_ID_W'(id) && in_command(vif.awaddr, c.addr, c.bytes)) begin
+        n++;
+      end
+      return n;
+    endfunction
+
     function void sample ();
       int unsigned edge_cycle = vif.cycle + 1;
-      if (vif.wr_ready[index] && !busy) fail("ready without a command");
+      int k = data_index();
+      if (vif.wr_ready[index] && k < 0) fail("ready without a command");
 
-      if (vif.wr_valid[index] && vif.wr_ready[index]) begin
-        cur.beats++;
+      if (vif.wr_valid[index] && vif.wr_ready[index] && k >= 0) begin
+        held[k].beats++;
         holding = 0;
+      end
+
+      foreach (held[i]) begin
+        if (abort_now) held[i].aborted = 1;
       end
 
       if (vif.wr_err[index] && !vif.wr_done[index]) fail("err without done");
       if (vif.wr_done[index]) begin
-        if (!busy) begin
+        if (held.size() == 0) begin
           fail("done without a command");
         end else begin
+          wr_cmd_t cur = held.pop_front();
           cur.err = vif.wr_err[index];
           cur.done_cycle = edge_cycle;
-          if (model.writes_outstanding(
-                  WR_ID[index]
-              ) != 0 || (vif.awvalid && vif.awid == AXI_ID_W'(WR_ID[index]))) begin
-            fail("done while writes of the stream are outstanding");
-          end
+          if (bursts_left(cur) != 0) fail("done while writes of the command are outstanding");
           cur.finished = 1;
-          if (!cur.err && cur.abort_after < 0) begin
+          if (!cur.err && !cur.aborted) begin
             if (cur.beats != beats_of(cur.addr, cur.bytes)) fail("done before all data was taken");
-            check_memory();
+            check_memory(cur);
           end
           finished.push_back(cur);
-          busy = 0;
-          holding = 0;
-          gap = $urandom_range(cmd_gap_max, 0);
+          // A beat held out for an ended command is withdrawn
+          if (k == 0) holding = 0;
+          if (held.size() == 0) gap = $urandom_range(cmd_gap_max, 0);
         end
       end
 
       if (vif.wr_cmd_valid[index] && vif.wr_cmd_ready[index]) begin
-        cur = pending.pop_front();
+        wr_cmd_t cur = pending.pop_front();
+        if (held.size() >= 2) fail("a third command accepted");
+        if (held.size() != 0) overlaps++;
         for (int unsigned j = 0; j < GUARD_BYTES; j++) begin
           cur.guard_before[j] = model.read_byte(cur.addr - GUARD_BYTES + j);
           cur.guard_after[j]  = model.read_byte(cur.addr + cur.bytes + j);
         end
         cur.accept_cycle = edge_cycle;
         cur.beats = 0;
-        busy = 1;
-        abort_sent = 0;
-        holding = 0;
+        held.push_back(cur);
       end
     endfunction
 
@@ -740,9 +825,8 @@ package stn_dma_tb_pkg;
       forever begin
         @(negedge vif.clk);
         if (vif.rst_n !== 1'b1) begin
-          busy = 0;
+          held.delete();
           holding = 0;
-          cur = null;
           vif.wr_cmd_valid[index] = 0;
           vif.wr_abort[index] = 0;
           vif.wr_valid[index] = 0;

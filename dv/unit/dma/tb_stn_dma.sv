@@ -207,7 +207,7 @@ module tb_stn_dma;
     foreach (rd[r]) begin
       foreach (rd[r].finished[i]) begin
         rd_cmd_t c = rd[r].finished[i];
-        if (c.abort_after < 0) begin
+        if (c.abort_after < 0 && !c.aborted) begin
           check(!c.err, $sformatf("read %0d at %h ended with err", r, c.addr));
           check(c.beats == beats_of(c.addr, c.bytes), $sformatf(
                 "read %0d at %h delivered %0d beats", r, c.addr, c.beats));
@@ -216,7 +216,7 @@ module tb_stn_dma;
     end
     foreach (wr[w]) begin
       foreach (wr[w].finished[i]) begin
-        if (wr[w].finished[i].abort_after < 0) begin
+        if (wr[w].finished[i].abort_after < 0 && !wr[w].finished[i].aborted) begin
           check(!wr[w].finished[i].err, $sformatf(
                 "write %0d at %h ended with err", w, wr[w].finished[i].addr));
         end
@@ -570,6 +570,176 @@ module tb_stn_dma;
     end_test("abort");
   endtask
 
+  // One read stream alone keeps eight bursts open
+  task automatic test_one_stream(int unsigned r);
+    bit ok;
+    int unsigned before_first;
+    start_test($sformatf("one_stream_%0d", r));
+    reset_begin();
+    model.set_fast();
+    model.rd_latency_min = 300;
+    model.rd_latency_max = 300;
+    set_clients(100, 0);
+    void'(rd[r].add(rd_base(r), 4096));
+    reset_end(2);
+    wait_idle(ok);
+    check_all_clean();
+    before_first = 0;
+    foreach (model.ar_log_cycle[i]) begin
+      if (model.ar_log_cycle[i] < model.first_rlast_cycle) before_first++;
+    end
+    check(model.reads_outstanding_max == READS_OUTSTANDING, $sformatf(
+          "%0d reads outstanding at most", model.reads_outstanding_max));
+    check(before_first == READS_OUTSTANDING, $sformatf(
+          "%0d read bursts issued before the first RLAST", before_first));
+    end_test($sformatf("one_stream_%0d", r));
+  endtask
+
+  // Back-to-back commands on each stream alone: the latency of a command is hidden behind the
+  // beats of the one before, which are more than the latency, except on the 16-beat encoder
+  // read, which has one burst open
+  task automatic test_pipelined();
+    bit ok;
+    rd_cmd_t reads[4];
+    wr_cmd_t writes[4];
+    start_test("pipelined");
+    for (int unsigned phase = 0; phase < RD_STREAMS + WR_STREAMS; phase++) begin
+      int unsigned r = phase;
+      int unsigned w = phase - RD_STREAMS;
+      reset_begin();
+      model.set_fast();
+      model.rd_latency_min = 64;
+      model.rd_latency_max = 64;
+      model.wr_latency_min = 64;
+      model.wr_latency_max = 64;
+      set_clients(100, 0);
+      for (int unsigned i = 0; i < 4; i++) begin
+        if (phase < RD_STREAMS) begin
+          reads[i] = rd[r].add(rd_base(r) + 5000 * i + 3 * i, 1300 + 97 * i);
+        end else begin
+          writes[i] = wr[w].add(wr_base(w) + 5000 * i + 5 * i, 1300 + 89 * i);
+        end
+      end
+      reset_end(2);
+      wait_idle(ok);
+      check_all_clean();
+      for (int unsigned i = 1; i < 4; i++) begin
+        if (phase < RD_STREAMS) begin
+          int unsigned beats = beats_of(reads[i].addr, reads[i].bytes);
+          check(reads[i].accept_cycle < reads[i-1].done_cycle, $sformatf(
+                "read %0d command %0d accepted after the done before it", r, i));
+          check(r == 2 || reads[i].done_cycle - reads[i-1].done_cycle <= beats + 4, $sformatf(
+                "read %0d command %0d of %0d beats done %0d cycles after the one before", r, i,
+                beats, reads[i].done_cycle - reads[i-1].done_cycle));
+        end else begin
+          int unsigned beats = beats_of(writes[i].addr, writes[i].bytes);
+          check(writes[i].accept_cycle < writes[i-1].done_cycle, $sformatf(
+                "write %0d command %0d accepted after the done before it", w, i));
+          check(writes[i].done_cycle - writes[i-1].done_cycle <= beats + 4, $sformatf(
+                "write %0d command %0d of %0d beats done %0d cycles after the one before", w, i,
+                beats, writes[i].done_cycle - writes[i-1].done_cycle));
+        end
+      end
+      if (phase < RD_STREAMS) begin
+        check(rd[r].overlaps == 3, $sformatf("read %0d held two commands %0d times", r,
+                                             rd[r].overlaps));
+      end else begin
+        check(wr[w].overlaps == 3, $sformatf("write %0d held two commands %0d times", w,
+                                             wr[w].overlaps));
+      end
+    end
+    end_test("pipelined");
+  endtask
+
+  // An error response ends only the command that it answers, the first or the second of two held
+  task automatic test_pipelined_error();
+    bit ok;
+    rd_cmd_t rd_first[2];
+    rd_cmd_t rd_second[2];
+    wr_cmd_t wr_first[2];
+    wr_cmd_t wr_second[2];
+    start_test("pipelined_error");
+    reset_begin();
+    model.set_fast();
+    model.rd_latency_min = 64;
+    model.rd_latency_max = 64;
+    model.wr_latency_min = 64;
+    model.wr_latency_max = 64;
+    set_clients(100, 0);
+    for (int i = 0; i < 2; i++) begin
+      rd_first[i]  = rd[i].add(rd_base(i) + 8, 800);
+      rd_second[i] = rd[i].add(rd_base(i) + 9000, 800);
+      void'(rd[i].add(rd_base(i) + 20000, 300));
+      wr_first[i]  = wr[i].add(wr_base(i) + 8, 800);
+      wr_second[i] = wr[i].add(wr_base(i) + 9000, 800);
+      void'(wr[i].add(wr_base(i) + 20000, 300));
+    end
+    reset_end(2);
+    // Stream 0 fails in its first command, stream 1 in its second (the first has 100 beats in
+    // seven bursts)
+    model.r_err_beat[RD_ID[0]]  = 37;
+    model.r_err_resp[RD_ID[0]]  = RESP_SLVERR;
+    model.r_err_beat[RD_ID[1]]  = 105;
+    model.r_err_resp[RD_ID[1]]  = RESP_DECERR;
+    model.b_err_index[WR_ID[0]] = 1;
+    model.b_err_resp[WR_ID[0]]  = RESP_SLVERR;
+    model.b_err_index[WR_ID[1]] = 8;
+    model.b_err_resp[WR_ID[1]]  = RESP_DECERR;
+    wait_idle(ok);
+    for (int i = 0; i < 2; i++) begin
+      check(rd[i].overlaps != 0, $sformatf("read %0d never held two commands", i));
+      check(wr[i].overlaps != 0, $sformatf("write %0d never held two commands", i));
+      check(rd[i].finished.size() == 3 && wr[i].finished.size() == 3, "commands missing");
+      check(rd[i].finished[2].beats == beats_of(rd[i].finished[2].addr, rd[i].finished[2].bytes)
+            && !rd[i].finished[2].err, $sformatf("read %0d did not recover", i));
+      check(wr[i].finished[2].finished && !wr[i].finished[2].err, $sformatf(
+            "write %0d did not recover", i));
+    end
+    check(rd_first[0].err && !rd_second[0].err, "read 0: the error ended the wrong command");
+    check(rd_first[0].beats <= 37, $sformatf("read 0 delivered %0d beats", rd_first[0].beats));
+    check(rd_second[0].beats == 100, "read 0: the second command lost beats");
+    check(!rd_first[1].err && rd_second[1].err, "read 1: the error ended the wrong command");
+    check(rd_first[1].beats == 100, "read 1: the first command lost beats");
+    check(rd_second[1].beats <= 5, $sformatf("read 1 delivered %0d beats of the failing command",
+                                             rd_second[1].beats));
+    check(wr_first[0].err && !wr_second[0].err, "write 0: the error ended the wrong command");
+    check(!wr_first[1].err && wr_second[1].err, "write 1: the error ended the wrong command");
+    end_test("pipelined_error");
+  endtask
+
+  // An abort ends both commands held, and a command after them runs clean
+  task automatic test_pipelined_abort();
+    bit ok;
+    rd_cmd_t rd_pair[2];
+    wr_cmd_t wr_pair[2];
+    start_test("pipelined_abort");
+    reset_begin();
+    model.set_fast();
+    model.rd_latency_min = 64;
+    model.rd_latency_max = 64;
+    model.wr_latency_min = 64;
+    model.wr_latency_max = 64;
+    set_clients(100, 0);
+    rd_pair[0] = rd[0].add(rd_base(0) + 16, 400, 40);
+    rd_pair[1] = rd[0].add(rd_base(0) + 9000, 2000);
+    void'(rd[0].add(rd_base(0) + 20000, 300));
+    wr_pair[0] = wr[0].add(wr_base(0) + 16, 400);
+    wr_pair[1] = wr[0].add(wr_base(0) + 9000, 2000, 10);
+    void'(wr[0].add(wr_base(0) + 20000, 300));
+    reset_end(2);
+    wait_idle(ok);
+    check(rd[0].overlaps != 0 && wr[0].overlaps != 0, "no stream held two commands");
+    check(rd[0].finished.size() == 3 && wr[0].finished.size() == 3, "commands missing");
+    foreach (rd_pair[i]) check(rd_pair[i].finished && !rd_pair[i].err, "aborted read with err");
+    foreach (wr_pair[i]) check(wr_pair[i].finished && !wr_pair[i].err, "aborted write with err");
+    check(rd_pair[0].beats <= 41, $sformatf("aborted read delivered %0d beats",
+                                            rd_pair[0].beats));
+    check(rd_pair[1].aborted && rd_pair[1].beats == 0, "the second read was not aborted");
+    check(wr_pair[0].aborted, "the first write was not held at the abort");
+    check_all_clean();
+    end_test("pipelined_abort");
+  endtask
+
   task automatic test_reset(int unsigned reset_cycles, bit stall_w);
     bit ok;
     start_test($sformatf("reset_hold_%0d", reset_cycles));
@@ -660,6 +830,11 @@ module tb_stn_dma;
     test_read_error();
     test_write_error();
     test_abort();
+    test_one_stream(0);
+    test_one_stream(1);
+    test_pipelined();
+    test_pipelined_error();
+    test_pipelined_abort();
     test_reset(3, 1'b0);
     test_reset(1, 1'b1);
 
