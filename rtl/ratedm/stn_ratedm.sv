@@ -123,10 +123,13 @@ module stn_ratedm
   logic llr_done_r;
   logic llr_abort_sent_r;
   logic sb_cmd_valid_r;
-  logic sb_command_r;
+  logic sb_command_r;  // the command offered is the second one
   logic [AXI_ADDR_W-1:0] sb_cmd_addr_r;
   logic [DMA_BYTES_W-1:0] sb_cmd_bytes_r;
-  logic sb_live_r;
+  logic [1:0] sb_held_r;  // commands accepted and not yet done
+  logic sb_second_r;  // the stream takes the beats of the second command
+  logic sb_first_done_r;  // the first command ended without error
+  logic sb_live;
   logic sb_complete_r;
   logic sb_abort_sent_r;
   logic sb_issued_r;
@@ -244,7 +247,7 @@ module stn_ratedm
   assign next_walk = walk_complete && (ring_left != '0);
   assign complete_ok = walk_complete && (ring_left == '0) && llr_done_r;
   assign complete_error = (state_r == ST_STOP) && llr_done_r && !llr_cmd_valid_r &&
-      !sb_cmd_valid_r && !sb_live_r && sb_empty && sb_rd_idle;
+      !sb_cmd_valid_r && !sb_live && sb_empty && sb_rd_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -375,47 +378,60 @@ module stn_ratedm
   assign o_first_fetch = llr_accept;
 
   // SOFT-BUFFER WRITE STREAM
-  // Part [k0, Ncb) goes first, then [0, k0), each as one command
+  // Part [k0, Ncb) goes first, then [0, k0), each as one command. The second command is
+  // offered once the first is accepted, so the stream issues it behind the first one's bursts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sb_cmd_valid_r  <= 1'b0;
       sb_command_r    <= 1'b0;
-      sb_live_r       <= 1'b0;
+      sb_held_r       <= '0;
+      sb_second_r     <= 1'b0;
+      sb_first_done_r <= 1'b0;
       sb_complete_r   <= 1'b0;
       sb_abort_sent_r <= 1'b0;
       sb_issued_r     <= 1'b0;
     end else if ((state_r == ST_IDLE) && i_start) begin
       sb_cmd_valid_r  <= 1'b0;
       sb_command_r    <= 1'b0;
-      sb_live_r       <= 1'b0;
+      sb_held_r       <= '0;
+      sb_second_r     <= 1'b0;
+      sb_first_done_r <= 1'b0;
       sb_complete_r   <= 1'b0;
       sb_abort_sent_r <= 1'b0;
       sb_issued_r     <= 1'b0;
     end else begin
       if (walk_init && sb_write_r && !stop_r && !stream_error) begin
-        sb_cmd_valid_r <= 1'b1;
-        sb_command_r   <= 1'b0;
-        sb_complete_r  <= 1'b0;
+        sb_cmd_valid_r  <= 1'b1;
+        sb_command_r    <= 1'b0;
+        sb_second_r     <= 1'b0;
+        sb_first_done_r <= 1'b0;
+        sb_complete_r   <= 1'b0;
       end
-      if (sb_accept) begin
-        sb_cmd_valid_r  <= 1'b0;
-        sb_live_r       <= 1'b1;
-        sb_issued_r     <= 1'b1;
-        sb_abort_sent_r <= 1'b0;
-      end
-      if (i_sb_done) begin
-        sb_live_r <= 1'b0;
-        if (!i_sb_err && !stop_r && !stream_error) begin
-          if (sb_command_r) begin
-            sb_complete_r <= 1'b1;
-          end else begin
-            sb_cmd_valid_r <= 1'b1;
-            sb_command_r   <= 1'b1;
-          end
-        end
-      end
+      sb_held_r <= sb_held_r + 2'(sb_accept) - 2'(i_sb_done);
       if (o_sb_abort) begin
         sb_abort_sent_r <= 1'b1;
+      end
+
+      // A command accepted with the abort still needs one of its own
+      if (sb_accept) begin
+        sb_issued_r     <= 1'b1;
+        sb_abort_sent_r <= 1'b0;
+        if (!sb_command_r && !stop_r && !stream_error) begin
+          sb_command_r <= 1'b1;
+        end else begin
+          sb_cmd_valid_r <= 1'b0;
+        end
+        if (sb_command_r) begin
+          sb_second_r <= 1'b1;
+        end
+      end
+
+      if (i_sb_done && !i_sb_err && !stop_r && !stream_error) begin
+        if (sb_first_done_r) begin
+          sb_complete_r <= 1'b1;
+        end else begin
+          sb_first_done_r <= 1'b1;
+        end
       end
     end
   end
@@ -424,16 +440,17 @@ module stn_ratedm
     if (walk_init) begin
       sb_cmd_addr_r  <= sb_addr_r + AXI_ADDR_W'(k0_r);
       sb_cmd_bytes_r <= DMA_BYTES_W'(ncb_r - k0_r);
-    end else if (i_sb_done && !sb_command_r) begin
+    end else if (sb_accept && !sb_command_r) begin
       sb_cmd_addr_r  <= sb_addr_r;
       sb_cmd_bytes_r <= DMA_BYTES_W'(k0_r);
     end
   end
 
+  assign sb_live = sb_held_r != '0;
   assign o_sb_cmd_valid = i_rst_n && sb_cmd_valid_r;
   assign o_sb_cmd_addr = sb_cmd_addr_r;
   assign o_sb_cmd_bytes = sb_cmd_bytes_r;
-  assign o_sb_abort = i_rst_n && stop_r && sb_live_r && !sb_abort_sent_r && !i_sb_done;
+  assign o_sb_abort = i_rst_n && stop_r && sb_live && !sb_abort_sent_r && !i_sb_done;
   assign o_sb_write_issued = sb_issued_r;
 
   // WALKS
@@ -606,9 +623,9 @@ module stn_ratedm
       .i_count      (sb_bytes_count),
       .i_bytes      (sb_bytes),
       .i_end        (sb_bytes_end),
-      .i_live       (sb_live_r),
-      .i_command    (sb_command_r),
-      .i_discard    (stop_r && !sb_live_r),
+      .i_live       (sb_live),
+      .i_command    (sb_second_r),
+      .i_discard    (stop_r && !sb_live),
       .o_valid      (o_sb_valid),
       .i_ready      (i_sb_ready),
       .o_data       (o_sb_data),
@@ -685,12 +702,15 @@ module stn_ratedm
       o_sb_data
   ));
 
-  a_sb_cmd_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sb_cmd_valid && sb_live_r));
+  // At most the two commands of a walk are held, and the second follows the first
+  a_sb_cmd_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sb_held_r <= 2'd2) && !(o_sb_cmd_valid && (sb_held_r == 2'd2)) &&
+      !(i_sb_done && (sb_held_r == '0)) && !(sb_second_r && !sb_command_r));
 
   a_abort_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!o_llr_abort || llr_live_r) && (!o_sb_abort || sb_live_r));
+      (!o_llr_abort || llr_live_r) && (!o_sb_abort || sb_live));
 
   // A repeated walk reads back the soft-buffer output, so it needs one
   a_repeat_writes :

@@ -52,13 +52,15 @@ module stn_ratedm_sbread
 
   // COMMANDS
   logic cmd_valid_r;
-  logic command_r;  // 0 from k0 to Ncb, 1 from 0 to k0
+  logic command_r;  // the command offered: 0 from k0 to Ncb, 1 from 0 to k0
   logic [AXI_ADDR_W-1:0] base_r;
   logic [AXI_ADDR_W-1:0] cmd_addr_r;
   logic [DMA_BYTES_W-1:0] cmd_bytes_r;
-  logic live_r;
+  logic [1:0] held_r;  // commands accepted and not yet done
+  logic first_done_r;  // the first command ended without error
   logic complete_r;
   logic abort_sent_r;
+  logic live;
   logic accept;
   logic [WORD_OFFSET_W-1:0] tail_lane;
 
@@ -88,43 +90,50 @@ module stn_ratedm_sbread
   // COMMANDS
   assign accept = o_cmd_valid && i_cmd_ready;
 
+  // The second command is offered once the first is accepted, so its bursts follow at once
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cmd_valid_r  <= 1'b0;
       command_r    <= 1'b0;
-      live_r       <= 1'b0;
+      held_r       <= '0;
+      first_done_r <= 1'b0;
       complete_r   <= 1'b0;
       abort_sent_r <= 1'b0;
     end else if (i_clear) begin
       cmd_valid_r  <= 1'b0;
       command_r    <= 1'b0;
-      live_r       <= 1'b0;
+      held_r       <= '0;
+      first_done_r <= 1'b0;
       complete_r   <= 1'b0;
       abort_sent_r <= 1'b0;
     end else begin
       if (i_setup && i_enable && !i_stop && !i_hold) begin
-        cmd_valid_r <= 1'b1;
-        command_r   <= 1'b0;
-        complete_r  <= 1'b0;
+        cmd_valid_r  <= 1'b1;
+        command_r    <= 1'b0;
+        first_done_r <= 1'b0;
+        complete_r   <= 1'b0;
       end
-      if (accept) begin
-        cmd_valid_r  <= 1'b0;
-        live_r       <= 1'b1;
-        abort_sent_r <= 1'b0;
-      end
-      if (i_done) begin
-        live_r <= 1'b0;
-        if (!i_err && !i_stop && !i_hold) begin
-          if (command_r) begin
-            complete_r <= 1'b1;
-          end else begin
-            cmd_valid_r <= 1'b1;
-            command_r   <= 1'b1;
-          end
-        end
-      end
+      held_r <= held_r + 2'(accept) - 2'(i_done);
       if (o_abort) begin
         abort_sent_r <= 1'b1;
+      end
+
+      // A command accepted with the abort still needs one of its own
+      if (accept) begin
+        abort_sent_r <= 1'b0;
+        if (!command_r && !i_stop && !i_hold) begin
+          command_r <= 1'b1;
+        end else begin
+          cmd_valid_r <= 1'b0;
+        end
+      end
+
+      if (i_done && !i_err && !i_stop && !i_hold) begin
+        if (first_done_r) begin
+          complete_r <= 1'b1;
+        end else begin
+          first_done_r <= 1'b1;
+        end
       end
     end
   end
@@ -134,19 +143,20 @@ module stn_ratedm_sbread
       base_r      <= i_base;
       cmd_addr_r  <= i_base + AXI_ADDR_W'(i_k0);
       cmd_bytes_r <= DMA_BYTES_W'(i_ncb - i_k0);
-    end else if (i_done && !command_r) begin
+    end else if (accept && !command_r) begin
       cmd_addr_r  <= base_r;
       cmd_bytes_r <= DMA_BYTES_W'(i_k0);
     end
   end
 
   // A command waiting for its ready is held until accepted and then aborted
+  assign live = held_r != '0;
   assign o_cmd_valid = i_rst_n && cmd_valid_r;
   assign o_cmd_addr = cmd_addr_r;
   assign o_cmd_bytes = cmd_bytes_r;
-  assign o_abort = i_rst_n && i_stop && live_r && !abort_sent_r && !i_done;
+  assign o_abort = i_rst_n && i_stop && live && !abort_sent_r && !i_done;
   assign o_complete = complete_r;
-  assign o_idle = !cmd_valid_r && !live_r;
+  assign o_idle = !cmd_valid_r && !live;
 
   // SET-UP
   assign tail_lane = i_base[WORD_OFFSET_W-1:0] + i_k0[WORD_OFFSET_W-1:0];
@@ -241,11 +251,13 @@ module stn_ratedm_sbread
       o_cmd_bytes
   ));
 
-  a_cmd_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_cmd_valid && live_r));
+  // At most the two commands of a walk are held
+  a_cmd_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (held_r <= 2'd2) && !(o_cmd_valid && (held_r == 2'd2)) && !(i_done && (held_r == '0)));
 
   a_abort_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_abort || live_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_abort || live);
 
   a_setup_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_setup && i_enable) || o_idle);
