@@ -1155,11 +1155,12 @@ module tb_stn_ratedm;
       problem = "done before both streams finished";
     end else if (expected != STATUS_AXI_LLR_RD && rd_left_at_error > 8 && llr_aborts != 1) begin
       problem = $sformatf("LLR read with %0d beats left not aborted", rd_left_at_error);
-    end else if (expected == STATUS_AXI_SB_RD && wr_live_at_error && sb_aborts != 1) begin
+    end else if (expected == STATUS_AXI_SB_RD && wr_live_at_error && !aborted_once(sb_aborts)) begin
       problem = "running soft-buffer write not aborted after the read error";
-    end else if (expected != STATUS_AXI_SB_RD && stored_live_at_error && sbr_aborts != 1) begin
+    end else if (expected != STATUS_AXI_SB_RD && stored_live_at_error &&
+                 !aborted_once(sbr_aborts)) begin
       problem = "running soft-buffer read not aborted";
-    end else if (expected == STATUS_AXI_LLR_RD && wr_live_at_error && sb_aborts != 1) begin
+    end else if (expected == STATUS_AXI_LLR_RD && wr_live_at_error && !aborted_once(sb_aborts)) begin
       problem = "running soft-buffer write not aborted";
     end else if (expected == STATUS_AXI_LLR_RD && !wr_live_at_error && sb_commands != sb_commands_done) begin
       problem = "soft-buffer command issued after the read error";
@@ -1171,6 +1172,12 @@ module tb_stn_ratedm;
     @(posedge clk);
     if (timed_out) reset_dut(4);
   endtask
+
+  // A running command is aborted, and the second command of a walk, if it was waiting to be
+  // accepted, gets an abort of its own
+  function automatic bit aborted_once(int aborts);
+    return aborts == 1 || aborts == 2;
+  endfunction
 
   // TESTS
   task automatic test_rv_and_sizes();
