@@ -112,7 +112,9 @@ Stored soft buffer
 
 A walk that combines reads the soft buffer with two commands on the
 soft-buffer read stream, ``[k0, Ncb)`` from ``base + k0`` and then ``[0, k0)``
-from ``base``, the second issued at the first one's done. The base is
+from ``base``. The second command is offered as soon as the first is
+accepted, so the DMA issues its bursts right behind those of the first and
+the wrap costs no read latency. The base is
 ``sb_in_addr`` in the first walk of a HARQ job and ``sb_out_addr`` in every
 later walk. The bytes are saturated to [-31, 31] on entry into a ring of four
 memory words. Every position below Ncb takes one stored byte, nulls included,
@@ -122,9 +124,10 @@ command starts in a new word, so the read pointer skips the rest of the last
 word of the first command. The ready toward the stream is a register, like
 that of the channel byte ring.
 
-Both read streams share the 8 bytes a cycle of the AXI4 read data. The DMA
-holds up to four bursts of each stream, so the bus stays busy while the walk
-takes up to 8 bytes a cycle from each ring.
+Both read streams share the 8 bytes a cycle of the AXI4 read data. Each of
+the two DMA read buffers holds eight bursts, so either stream alone can keep
+the eight outstanding reads busy while the walk takes up to 8 bytes a cycle
+from each ring.
 
 Repeated walks
 --------------
@@ -149,7 +152,11 @@ Soft buffer
 
 With ``sb_write`` set, every walk issues two write commands: ``[k0, Ncb)`` at
 ``sb_out_addr + k0`` once the walk starts, and ``[0, k0)`` at ``sb_out_addr``
-after the first one's done. The packer places each byte in the lane of its
+as soon as the first one is accepted. The DMA takes the second command once
+the bursts of the first have all been granted, so the two halves are written
+back to back and only the last write response of the walk is waited for.
+The packer offers the beats of the second command only after the DMA has
+accepted it. The packer places each byte in the lane of its
 address and pushes whole words into an 8-entry FIFO, tagged with the command.
 A1 reserves FIFO entries for the beats a group will make. A group that ends a
 command with bytes in two words pushes the second word a cycle later, and the
@@ -178,8 +185,10 @@ Any error stops the walk, the drain and the tail port at once, and no new
 command is issued. ``o_done`` follows when every stream has reported done.
 The first error decides the status, and errors of one cycle rank in the order
 of the table. The set is then partly written and the
-scheduler discards the job. A command that is waiting for its ready is held
-until it is accepted and then aborted.
+scheduler discards the job. One abort pulse ends every command that the DMA
+stream holds. A command that is waiting for its ready is held until it is
+accepted and then aborted with a pulse of its own, so a stream can see two
+aborts in one job.
 
 Reset is synchronous and resets all control state. While ``i_rst_n`` is low
 every valid and ready output is low and no RAM is written. A start in the
@@ -222,7 +231,7 @@ run                                             budget   cycles
 =============================================== ======== ===============
 first transmission, ``stn_dma`` and AXI4 memory 3,200    3,146
 first transmission, behavioural stream model    3,200    3,145
-retransmission rv 0, ``stn_dma`` and memory     4,800    4,708
+retransmission rv 0, ``stn_dma`` and memory     4,800    4,709
 retransmission rv 2, ``stn_dma`` and memory     4,800    4,684
 =============================================== ======== ===============
 
@@ -235,7 +244,9 @@ systematic half (48 cycles a column) and by the 8 bytes a cycle of the read
 stream in the parity half (49 cycles a column, 193 rows in groups of four). A
 retransmission reads 36,972 bytes through the one 64-bit read channel, which
 takes at least 4,622 cycles, so the retransmission budget leaves about 2% for
-set-up, the command change at the wrap and the last write responses.
+set-up and the last write responses. With this one-cycle memory the command
+change at the wrap cost nothing before either, so these figures did not move
+when the second commands were issued early.
 
 Of the unit's flip-flops, 4,608 hold the column buffers. The area and
 flip-flop count of the unit from ``make synth`` are in the implementation
@@ -258,7 +269,12 @@ per walk, that no row at or above W is written, that SB_OUT holds the expected
 bytes, that a separate SB_IN and the bytes around both buffers are unchanged,
 and the command counts and addresses. It also checks that every read-back is
 issued after all write commands of the walk before have finished, the aborts
-after an error, and that done comes only after every stream is done.
+after an error, and that done comes only after every stream is done. Each
+command gets at least one abort and at most two aborts come in a job,
+because a second command that was waiting at the error is aborted on its
+own once accepted. The behavioural stream models take one command at a time,
+so the two halves of a walk are held by one stream together only in the
+``stn_dma`` build and in the top-level tests.
 
 =========================================================== =================
 case                                                        checks per seed
