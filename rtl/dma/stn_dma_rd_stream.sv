@@ -86,8 +86,7 @@ module stn_dma_rd_stream
 
   // CLIENT SIDE
   // A further command is taken once the one held has issued its last burst
-  assign o_cmd_ready = i_rst_n &&
-      ((held_r == '0) || ((held_r == CMD_SLOTS_W'(1)) && !issuing_r));
+  assign o_cmd_ready = i_rst_n && ((held_r == '0) || ((held_r == CMD_SLOTS_W'(1)) && !issuing_r));
   assign cmd_accept = i_cmd_valid && o_cmd_ready;
   assign cmd_beats = command_beats(i_cmd_addr[WORD_OFFSET_W-1:0], i_cmd_bytes);
 
@@ -116,19 +115,19 @@ module stn_dma_rd_stream
 
   // COMMAND STATE
   always_comb begin
-    held_nxt         = held_r;
-    issuing_nxt      = issuing_r;
-    due_nxt          = due_r;
-    owed_nxt         = owed_r;
-    stop_nxt         = stop_r;
-    err_nxt          = err_r;
-    next_beats_nxt   = next_beats_r;
-    word_addr_nxt    = word_addr_r;
-    issue_left_nxt   = issue_left_r;
+    held_nxt = held_r;
+    issuing_nxt = issuing_r;
+    due_nxt = due_r;
+    owed_nxt = owed_r;
+    stop_nxt = stop_r;
+    err_nxt = err_r;
+    next_beats_nxt = next_beats_r;
+    word_addr_nxt = word_addr_r;
+    issue_left_nxt = issue_left_r;
     deliver_left_nxt = deliver_left_r;
-    done_nxt         = 1'b0;
-    done_err_nxt     = done_err_r;
-    kept             = held_r;
+    done_nxt = 1'b0;
+    done_err_nxt = done_err_r;
+    kept = held_r;
 
     credit_nxt = credit_r + CREDIT_W'(buffer_pop) - (i_req_grant ? CREDIT_W'(o_req_beats) : '0);
 

@@ -111,8 +111,8 @@ module stn_dma_wr_stream
   // CLIENT SIDE
   // A further command is taken once the one held has claimed all its beats
   assign o_cmd_ready = i_rst_n && ((held_r == '0) || ((held_r == CMD_SLOTS_W'(1)) && !open_r));
-  assign cmd_accept  = i_cmd_valid && o_cmd_ready;
-  assign cmd_beats   = command_beats(i_cmd_addr[WORD_OFFSET_W-1:0], i_cmd_bytes);
+  assign cmd_accept = i_cmd_valid && o_cmd_ready;
+  assign cmd_beats = command_beats(i_cmd_addr[WORD_OFFSET_W-1:0], i_cmd_bytes);
 
   assign open_slot = CMD_INDEX_W'(held_r == CMD_SLOTS_W'(2));
   assign open_stopped = open_r && stop_r[open_slot];
@@ -237,17 +237,17 @@ module stn_dma_wr_stream
     // and its buffered beats must be gone as well.
     if ((held_r != '0) && (unsent_r[0] == '0) && (unanswered_r[0] == '0) &&
         (!head_open || (stop_r[0] && (buffer_count == '0)))) begin
-      done_nxt       = 1'b1;
-      done_err_nxt   = err_nxt[0];
-      kept           = held_r - 1'b1;
-      unsent_nxt[0]  = unsent_nxt[1];
+      done_nxt          = 1'b1;
+      done_err_nxt      = err_nxt[0];
+      kept              = held_r - 1'b1;
+      unsent_nxt[0]     = unsent_nxt[1];
       unanswered_nxt[0] = unanswered_nxt[1];
-      stop_nxt[0]    = stop_nxt[1];
-      err_nxt[0]     = err_nxt[1];
-      unsent_nxt[1]  = '0;
+      stop_nxt[0]       = stop_nxt[1];
+      err_nxt[0]        = err_nxt[1];
+      unsent_nxt[1]     = '0;
       unanswered_nxt[1] = '0;
-      stop_nxt[1]    = 1'b0;
-      err_nxt[1]     = 1'b0;
+      stop_nxt[1]       = 1'b0;
+      err_nxt[1]        = 1'b0;
       if (head_open) begin
         open_nxt = 1'b0;
       end
@@ -256,15 +256,15 @@ module stn_dma_wr_stream
     // New command behind the ones kept
     held_nxt = kept;
     if (cmd_accept) begin
-      held_nxt                      = kept + 1'b1;
-      open_nxt                      = 1'b1;
-      word_addr_nxt                 = i_cmd_addr[AXI_ADDR_W-1:WORD_OFFSET_W];
-      issue_left_nxt                = cmd_beats;
-      accept_left_nxt               = cmd_beats;
-      first_nxt                     = 1'b1;
-      unclaimed_nxt                 = '0;
-      strb_first_nxt                = cmd_strb_first;
-      strb_last_nxt                 = cmd_strb_last;
+      held_nxt                           = kept + 1'b1;
+      open_nxt                           = 1'b1;
+      word_addr_nxt                      = i_cmd_addr[AXI_ADDR_W-1:WORD_OFFSET_W];
+      issue_left_nxt                     = cmd_beats;
+      accept_left_nxt                    = cmd_beats;
+      first_nxt                          = 1'b1;
+      unclaimed_nxt                      = '0;
+      strb_first_nxt                     = cmd_strb_first;
+      strb_last_nxt                      = cmd_strb_last;
       unsent_nxt[CMD_INDEX_W'(kept)]     = '0;
       unanswered_nxt[CMD_INDEX_W'(kept)] = '0;
       stop_nxt[CMD_INDEX_W'(kept)]       = 1'b0;
