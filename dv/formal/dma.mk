@@ -5,10 +5,10 @@ DMA_TB += $(DMA_PROPS)
 $(DMA_SIM): $(DMA_PROPS)
 
 # Every task must end in PASS, so a counterexample, an error or a time-out fails the target.
-# formal-dma-streams holds the read proof at the product buffer sizes, which does not decide yet, outside CI.
+# formal-dma-streams holds the unbounded stream proofs, which do not decide yet, outside CI.
 DMA_FORMAL := $(BUILD)/dma_formal
 DMA_FORMAL_TASKS := outstanding cover reads16 writes
-DMA_FORMAL_STREAM_TASKS := reads
+DMA_FORMAL_STREAM_TASKS := reads16_prove writes_prove reads
 DMA_FORMAL_JOBS ?= 2
 
 .PHONY: formal-dma formal-dma-streams

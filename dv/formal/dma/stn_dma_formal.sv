@@ -5,6 +5,7 @@ module stn_dma_formal
 #(
     parameter int unsigned RD_DEPTH = 16,  // beats of every read buffer
     parameter bit FULL_SIZE = 1'b0,  // product buffer sizes instead of RD_DEPTH and WR_DEPTH
+    parameter bit SMALL_READS = 1'b0,  // RD_DEPTH for the read buffers even with FULL_SIZE
     parameter int unsigned WR_DEPTH = 16,  // beats of every write buffer
     parameter int unsigned CMD_BYTES_MAX = 65535,  // largest command the clients give
     parameter bit [RD_STREAMS-1:0] CHECK_READS = '1,  // read streams checked
@@ -51,7 +52,7 @@ module stn_dma_formal
   localparam int unsigned OWED_W = 6;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
 
-  localparam int unsigned RD_DEPTH_ALL[RD_STREAMS] = FULL_SIZE ? RD_BUFFER_BEATS : '{
+  localparam int unsigned RD_DEPTH_ALL[RD_STREAMS] = FULL_SIZE && !SMALL_READS ? RD_BUFFER_BEATS : '{
       RD_DEPTH,
       RD_DEPTH,
       RD_DEPTH
@@ -302,12 +303,19 @@ module stn_dma_formal
     end
   end
 
+  // Slot k of a stream's queue is slot k + done of the checker, which ends a command in the cycle
+  // after the design has shifted it out.
   for (genvar r = 0; r < RD_STREAMS; r++) begin : g_rd_lemmas
     if (READ_LEMMAS[r]) begin : g_stream
       logic pending_ar;
       logic pending_r;
       logic [31:0] pending_ar_beats;
       logic [31:0] buffered;
+      logic [31:0] done;
+      logic [31:0] held;
+      logic [31:0] ar_slot;  // checker slot of a burst in the AR register
+      logic [CMD_SLOTS-1:0][31:0] ar_beats;  // beats in the AR register, by design slot
+      logic [CMD_SLOTS-1:0] r_beat;  // a beat in the R register, by design slot
 
       assign pending_ar = u_dma.ar_valid_r && (u_dma.ar_id_r == RD_STREAM_ID[r]);
       assign pending_r = u_dma.r_valid_r && (u_dma.r_id_r == RD_STREAM_ID[r]);
@@ -315,6 +323,17 @@ module stn_dma_formal
       assign buffered = 32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.stored_r) +
           32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r) +
           32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.staged_r);
+      assign done = 32'(u_dma.g_rd_stream[r].u_rd_stream.done_r);
+      assign held = 32'(u_dma.g_rd_stream[r].u_rd_stream.held_r);
+      assign ar_slot = 32'(u_props.g_rd[r].ar_slot);
+
+      always_comb begin
+        for (int unsigned k = 0; k < CMD_SLOTS; k++) begin
+          ar_beats[k] = (ar_slot == k + done) ? pending_ar_beats : 0;
+        end
+        r_beat[0] = pending_r && (u_dma.g_rd_stream[r].u_rd_stream.owed_r[0] != '0);
+        r_beat[1] = pending_r && (u_dma.g_rd_stream[r].u_rd_stream.owed_r[0] == '0);
+      end
 
       always_comb begin
         if (rst_n_r) begin
@@ -343,75 +362,150 @@ module stn_dma_formal
           assert (32'(u_dma.g_rd_stream[r].u_rd_stream.credit_r) + buffered +
                   g_rd_bursts[r].beats_owed + pending_ar_beats + 32'(pending_r) ==
                   RD_DEPTH_ALL[r]);
+          assert (32'(u_dma.g_rd_stream[r].u_rd_stream.credit_r) +
+                  32'(u_dma.g_rd_stream[r].u_rd_stream.due_r[0]) +
+                  32'(u_dma.g_rd_stream[r].u_rd_stream.due_r[1]) == RD_DEPTH_ALL[r]);
 
-          // Command progress
-          assert (u_props.g_rd[r].busy_r == (u_dma.g_rd_stream[r].u_rd_stream.state_r != 2'd0 ||
-                  u_dma.g_rd_stream[r].u_rd_stream.done_r));
-          assert (!u_dma.g_rd_stream[r].u_rd_stream.done_r ||
-                  u_dma.g_rd_stream[r].u_rd_stream.state_r == 2'd0);
-          assert (u_dma.g_rd_stream[r].u_rd_stream.state_r != 2'd3);
-          assert (u_dma.g_rd_stream[r].u_rd_stream.state_r != 2'd0 ||
-                  (u_dma.g_rd_stream[r].u_rd_stream.credit_r ==
-                  u_dma.g_rd_stream[r].u_rd_stream.ALL_CREDITS));
-          if (u_props.g_rd[r].busy_r) begin
-            assert (32'(u_props.g_rd[r].requested_r) + pending_ar_beats +
-                    32'(u_dma.g_rd_stream[r].u_rd_stream.issue_left_r) ==
-                    32'(u_props.g_rd[r].beats_r));
-            assert (32'(u_props.g_rd[r].received_r) + g_rd_bursts[r].beats_owed ==
-                    32'(u_props.g_rd[r].requested_r));
-            assert (32'(u_props.g_rd[r].taken_r) +
-                    32'(u_dma.g_rd_stream[r].u_rd_stream.deliver_left_r) ==
-                    32'(u_props.g_rd[r].beats_r));
-            assert (u_props.g_rd[r].error_r == (u_dma.g_rd_stream[r].u_rd_stream.err_r ||
-                    (pending_r && u_dma.r_err_r)));
-            assert (!u_props.g_rd[r].error_late_r || u_dma.g_rd_stream[r].u_rd_stream.err_r);
-            assert (u_dma.g_rd_stream[r].u_rd_stream.state_r != 2'd2 ||
-                    u_props.g_rd[r].error_r || u_props.g_rd[r].abort_r);
-            assert (!u_dma.g_rd_stream[r].u_rd_stream.done_r || u_props.g_rd[r].error_r ||
-                    u_props.g_rd[r].abort_r ||
-                    u_dma.g_rd_stream[r].u_rd_stream.deliver_left_r == '0);
+          // Queue
+          assert (held + done <= CMD_SLOTS);
+          assert (32'(u_props.g_rd[r].held_r) == held + done);
+          // Slot 1 receives beats only once slot 0 has received all it asked for
+          assert (u_dma.g_rd_stream[r].u_rd_stream.due_r[1] ==
+                  u_dma.g_rd_stream[r].u_rd_stream.owed_r[1] ||
+                  u_dma.g_rd_stream[r].u_rd_stream.owed_r[0] == '0);
+          assert (!u_dma.g_rd_stream[r].u_rd_stream.issuing_r || held != 0);
+          assert (!u_props.g_rd[r].old_ar_r || (pending_ar && u_props.g_rd[r].held_r == 2'd2));
+          for (int unsigned k = 0; k < CMD_SLOTS; k++) begin
+            if (k >= held) begin
+              assert (u_dma.g_rd_stream[r].u_rd_stream.due_r[k] == '0);
+              assert (u_dma.g_rd_stream[r].u_rd_stream.owed_r[k] == '0);
+              assert (!u_dma.g_rd_stream[r].u_rd_stream.stop_r[k]);
+              assert (!u_dma.g_rd_stream[r].u_rd_stream.err_r[k]);
+              assert (ar_beats[k] == 0);
+            end else begin
+              // Beats of the slot asked for and not yet received, and not yet popped
+              assert (32'(u_props.g_rd[r].received_r[k+done]) +
+                      32'(u_dma.g_rd_stream[r].u_rd_stream.owed_r[k]) ==
+                      32'(u_props.g_rd[r].requested_r[k+done]) + ar_beats[k] + 32'(r_beat[k]));
+              assert (u_dma.g_rd_stream[r].u_rd_stream.owed_r[k] <=
+                      u_dma.g_rd_stream[r].u_rd_stream.due_r[k]);
+              assert (32'(u_props.g_rd[r].requested_r[k+done]) + ar_beats[k] <=
+                      32'(u_props.g_rd[r].beats_r[k+done]));
+              assert (u_props.g_rd[r].taken_r[k+done] <= u_props.g_rd[r].received_r[k+done]);
+              if (!u_dma.g_rd_stream[r].u_rd_stream.stop_r[k]) begin
+                assert (32'(u_props.g_rd[r].taken_r[k+done]) +
+                        32'(u_dma.g_rd_stream[r].u_rd_stream.due_r[k]) ==
+                        32'(u_props.g_rd[r].requested_r[k+done]) + ar_beats[k]);
+                assert (!u_dma.g_rd_stream[r].u_rd_stream.err_r[k]);
+                assert (!u_props.g_rd[r].error_late_r[k+done]);
+                assert (!u_props.g_rd[r].abort_r[k+done]);
+              end
+              assert (u_props.g_rd[r].error_r[k+done] ==
+                      (u_dma.g_rd_stream[r].u_rd_stream.err_r[k] ||
+                      (r_beat[k] && u_dma.r_err_r)));
+              assert (!u_dma.g_rd_stream[r].u_rd_stream.stop_r[k] ||
+                      u_props.g_rd[r].error_r[k+done] || u_props.g_rd[r].abort_r[k+done]);
+              // Every slot but the one issuing has asked for all its beats unless it was ended
+              if (!(u_dma.g_rd_stream[r].u_rd_stream.issuing_r && k + 1 == held) &&
+                  !u_dma.g_rd_stream[r].u_rd_stream.stop_r[k]) begin
+                assert (32'(u_props.g_rd[r].requested_r[k+done]) + ar_beats[k] ==
+                        32'(u_props.g_rd[r].beats_r[k+done]));
+              end
+            end
           end
-          if (u_dma.g_rd_stream[r].u_rd_stream.state_r == 2'd1) begin
-            assert (32'(u_props.g_rd[r].received_r) ==
-                    32'(u_props.g_rd[r].taken_r) + buffered + 32'(pending_r));
-            assert (u_dma.g_rd_stream[r].u_rd_stream.deliver_left_r != '0);
-            assert (!u_dma.g_rd_stream[r].u_rd_stream.err_r);
+          if (held != 0) begin
+            if (!u_dma.g_rd_stream[r].u_rd_stream.stop_r[0]) begin
+              assert (32'(u_props.g_rd[r].taken_r[done]) +
+                      32'(u_dma.g_rd_stream[r].u_rd_stream.deliver_left_r) ==
+                      32'(u_props.g_rd[r].beats_r[done]));
+            end
           end
-          assert (!u_dma.g_rd_stream[r].u_rd_stream.err_r ||
-                  u_dma.g_rd_stream[r].u_rd_stream.state_r != 2'd1);
+          // Received beats not yet popped wait in the buffer, those of slot 0 in front
+          assert (buffered == 32'(u_dma.g_rd_stream[r].u_rd_stream.due_r[0]) -
+                  32'(u_dma.g_rd_stream[r].u_rd_stream.owed_r[0]) +
+                  32'(u_dma.g_rd_stream[r].u_rd_stream.due_r[1]) -
+                  32'(u_dma.g_rd_stream[r].u_rd_stream.owed_r[1]));
+          // The subordinate owes the beats of slot 0 before those of slot 1
+          assert (g_rd_bursts[r].beats_owed ==
+                  32'(u_props.g_rd[r].requested_r[0]) - 32'(u_props.g_rd[r].received_r[0]) +
+                  32'(u_props.g_rd[r].requested_r[1]) - 32'(u_props.g_rd[r].received_r[1]));
+          assert (u_props.g_rd[r].received_r[1] == '0 ||
+                  u_props.g_rd[r].received_r[0] == u_props.g_rd[r].requested_r[0]);
+          assert (u_props.g_rd[r].requested_r[1] == '0 || !u_props.g_rd[r].old_ar_r);
+          assert (u_props.g_rd[r].held_r == 2'd2 || (u_props.g_rd[r].requested_r[1] == '0 &&
+                  u_props.g_rd[r].received_r[1] == '0 && u_props.g_rd[r].taken_r[1] == '0));
+          assert (u_props.g_rd[r].held_r != '0 || (u_props.g_rd[r].requested_r[0] == '0 &&
+                  u_props.g_rd[r].received_r[0] == '0 && u_props.g_rd[r].taken_r[0] == '0));
+          if (held == 2) begin
+            assert (u_dma.g_rd_stream[r].u_rd_stream.next_beats_r ==
+                    u_props.g_rd[r].beats_r[1+done]);
+          end
+          if (u_dma.g_rd_stream[r].u_rd_stream.issuing_r) begin
+            assert (32'(u_dma.g_rd_stream[r].u_rd_stream.issue_left_r) +
+                    32'(u_props.g_rd[r].requested_r[held-1+done]) + ar_beats[held-1] ==
+                    32'(u_props.g_rd[r].beats_r[held-1+done]));
+            assert (u_dma.g_rd_stream[r].u_rd_stream.issue_left_r != '0);
+          end
+          if (u_dma.g_rd_stream[r].u_rd_stream.done_r) begin
+            assert (u_props.g_rd[r].held_r != '0);
+            assert (u_dma.g_rd_stream[r].u_rd_stream.done_err_r == u_props.g_rd[r].error_r[0]);
+            assert (u_props.g_rd[r].received_r[0] == u_props.g_rd[r].requested_r[0]);
+            assert (ar_slot != 0 || !pending_ar);
+            assert (u_props.g_rd[r].error_r[0] || u_props.g_rd[r].abort_r[0] ||
+                    u_props.g_rd[r].taken_r[0] == u_props.g_rd[r].beats_r[0]);
+          end
         end
       end
 
       // Watched beat
-      // The watched beat, once received, sits at its place in the delivery order: the output
-      // stage, the RAM read register, the RAM from the read address on, or the R register.
+      // The watched beat of a command, once received, sits at its place in the delivery order:
+      // the output stage, the RAM read register, the RAM from the read address on, or the R
+      // register. The beats of slot 0 still in the buffer come ahead of those of slot 1.
       if (DATA_LEMMAS) begin : g_data
         localparam int unsigned ADDR_W = $clog2(RD_DEPTH_ALL[r]);
 
-        logic [31:0] place;
-        logic [31:0] staged;
-        logic [31:0] in_ram;
-        logic [ADDR_W-1:0] ram_addr;
-        logic [AXI_DATA_W-1:0] held;
+        for (genvar k = 0; k < CMD_SLOTS; k++) begin : g_slot
+          logic [31:0] place;
+          logic [31:0] staged;
+          logic [31:0] in_ram;
+          logic [ADDR_W-1:0] ram_addr;
+          logic [AXI_DATA_W-1:0] held_data;
 
-        assign place = 32'(u_props.g_rd[r].watch_r) - 32'(u_props.g_rd[r].taken_r);
-        assign staged = 32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.staged_r);
-        assign in_ram = place - staged -
-            32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r);
-        assign ram_addr = ADDR_W'(32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_addr_r) +
-                                  in_ram);
+          assign place = 32'(u_props.g_rd[r].watch_r[k+done]) -
+              32'(u_props.g_rd[r].taken_r[k+done]) + ((k == 0) ? 0 :
+              32'(u_dma.g_rd_stream[r].u_rd_stream.due_r[0]) -
+              32'(u_dma.g_rd_stream[r].u_rd_stream.owed_r[0]));
+          assign staged = 32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.staged_r);
+          assign in_ram = place - staged -
+              32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r);
+          assign ram_addr = ADDR_W'(32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_addr_r) +
+                                    in_ram);
 
-        always_comb begin
-          if (place < staged) begin
-            held = place == 0 ? u_dma.g_rd_stream[r].u_rd_stream.u_buffer.head_r :
-                u_dma.g_rd_stream[r].u_rd_stream.u_buffer.tail_r;
-          end else if (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r &&
-                       place == staged) begin
-            held = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.rdata_r;
-          end else if (in_ram < 32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.stored_r)) begin
-            held = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.memory[ram_addr];
-          end else begin
-            held = u_dma.r_data_r;
+          always_comb begin
+            if (place < staged) begin
+              held_data = place == 0 ? u_dma.g_rd_stream[r].u_rd_stream.u_buffer.head_r :
+                  u_dma.g_rd_stream[r].u_rd_stream.u_buffer.tail_r;
+            end else if (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r &&
+                         place == staged) begin
+              held_data = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.rdata_r;
+            end else if (in_ram < 32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.stored_r)) begin
+              held_data = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.memory[ram_addr];
+            end else begin
+              held_data = u_dma.r_data_r;
+            end
+          end
+
+          always_comb begin
+            if (rst_n_r && k < held) begin
+              assert (u_props.g_rd[r].watch_seen_r[k+done] ==
+                      (u_props.g_rd[r].received_r[k+done] > u_props.g_rd[r].watch_r[k+done]));
+              if (!u_dma.g_rd_stream[r].u_rd_stream.stop_r[k] &&
+                  (k == 0 || !u_dma.g_rd_stream[r].u_rd_stream.stop_r[0]) &&
+                  u_props.g_rd[r].watch_seen_r[k+done] &&
+                  u_props.g_rd[r].taken_r[k+done] <= u_props.g_rd[r].watch_r[k+done]) begin
+                assert (held_data[DATA_BITS-1:0] == u_props.g_rd[r].watch_data_r[k+done]);
+              end
+            end
           end
         end
 
@@ -420,15 +514,6 @@ module stn_dma_formal
             assert (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.write_addr_r == ADDR_W'(
                     32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_addr_r) +
                     32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.stored_r)));
-          end
-          if (rst_n_r && u_props.g_rd[r].busy_r) begin
-            assert (u_props.g_rd[r].watch_seen_r ==
-                    (u_props.g_rd[r].received_r > u_props.g_rd[r].watch_r));
-            if (u_dma.g_rd_stream[r].u_rd_stream.state_r == 2'd1 &&
-                u_props.g_rd[r].watch_seen_r &&
-                u_props.g_rd[r].taken_r <= u_props.g_rd[r].watch_r) begin
-              assert (held[DATA_BITS-1:0] == u_props.g_rd[r].watch_data_r);
-            end
           end
         end
       end
@@ -463,10 +548,35 @@ module stn_dma_formal
       logic pending_aw;
       logic pending_b;
       logic [31:0] pending_aw_beats;
+      logic [31:0] buffered;
+      logic [31:0] done;
+      logic [31:0] held;
+      logic [31:0] aw_slot;
+      logic [31:0] open_slot;
+      logic open_stopped;
+      logic [CMD_SLOTS-1:0][31:0] aw_beats;  // beats in the AW register, by design slot
+      logic [CMD_SLOTS-1:0] b_answer;  // a response in the B register, by design slot
 
       assign pending_aw = u_dma.aw_valid_r && (u_dma.aw_id_r == WR_STREAM_ID[w]);
       assign pending_b = u_dma.b_valid_r && (u_dma.b_id_r == WR_STREAM_ID[w]);
       assign pending_aw_beats = pending_aw ? 32'(u_dma.aw_len_r) + 1 : 0;
+      assign buffered = 32'(u_dma.g_wr_stream[w].u_wr_stream.u_buffer.stored_r) +
+          32'(u_dma.g_wr_stream[w].u_wr_stream.u_buffer.read_pending_r) +
+          32'(u_dma.g_wr_stream[w].u_wr_stream.u_buffer.staged_r);
+      assign done = 32'(u_dma.g_wr_stream[w].u_wr_stream.done_r);
+      assign held = 32'(u_dma.g_wr_stream[w].u_wr_stream.held_r);
+      assign aw_slot = 32'(u_props.g_wr[w].aw_slot);
+      assign open_slot = (held == 2) ? 1 : 0;
+      assign open_stopped = u_dma.g_wr_stream[w].u_wr_stream.open_r &&
+          u_dma.g_wr_stream[w].u_wr_stream.stop_r[open_slot];
+
+      always_comb begin
+        for (int unsigned k = 0; k < CMD_SLOTS; k++) begin
+          aw_beats[k] = (aw_slot == k + done && pending_aw) ? pending_aw_beats : 0;
+        end
+        b_answer[0] = pending_b && (u_dma.g_wr_stream[w].u_wr_stream.unanswered_r[0] != '0);
+        b_answer[1] = pending_b && (u_dma.g_wr_stream[w].u_wr_stream.unanswered_r[0] == '0);
+      end
 
       always_comb begin
         if (rst_n_r && WRITE_LEMMAS[w]) begin
@@ -474,49 +584,92 @@ module stn_dma_formal
           assert (!u_dma.g_wr_stream[w].u_wr_stream.u_buffer.read_pending_r ||
                   u_dma.g_wr_stream[w].u_wr_stream.u_buffer.staged_r <= 2'd1);
           assert (32'(u_dma.g_wr_stream[w].u_wr_stream.u_buffer.stored_r) <= WR_DEPTH_ALL[w]);
-          assert (g_wr_bursts[w].owed_r == u_props.g_wr[w].owed_r);
+          assert (32'(g_wr_bursts[w].owed_r) == 32'(u_props.g_wr[w].owed_r[0]) +
+                  32'(u_props.g_wr[w].owed_r[1]));
           assert (32'(u_dma.g_wr_stream[w].u_wr_stream.responses_r) ==
-                  32'(u_props.g_wr[w].owed_r) + 32'(pending_aw) + 32'(pending_b));
-          assert (u_props.g_wr[w].busy_r == (u_dma.g_wr_stream[w].u_wr_stream.state_r != 2'd0 ||
-                  u_dma.g_wr_stream[w].u_wr_stream.done_r));
-          assert (!u_dma.g_wr_stream[w].u_wr_stream.done_r ||
-                  u_dma.g_wr_stream[w].u_wr_stream.state_r == 2'd0);
-          assert (u_dma.g_wr_stream[w].u_wr_stream.state_r != 2'd3);
-          assert (u_dma.g_wr_stream[w].u_wr_stream.state_r != 2'd0 ||
-                  (u_dma.g_wr_stream[w].u_wr_stream.responses_r == '0 &&
-                  u_dma.g_wr_stream[w].u_wr_stream.queued_r == '0 &&
-                  u_dma.g_wr_stream[w].u_wr_stream.buffer_count == '0));
-          assert (!u_dma.g_wr_stream[w].u_wr_stream.err_r ||
-                  u_dma.g_wr_stream[w].u_wr_stream.state_r != 2'd1);
+                  32'(g_wr_bursts[w].owed_r) + 32'(pending_aw) + 32'(pending_b));
           assert (32'(u_dma.g_wr_stream[w].u_wr_stream.queued_r) == order_entries[w]);
-          assert (order_beats[w] <= 32'(u_dma.g_wr_stream[w].u_wr_stream.u_buffer.stored_r) +
-                  32'(u_dma.g_wr_stream[w].u_wr_stream.u_buffer.read_pending_r) +
-                  32'(u_dma.g_wr_stream[w].u_wr_stream.u_buffer.staged_r));
-          if (u_props.g_wr[w].busy_r) begin
-            assert (32'(u_dma.g_wr_stream[w].u_wr_stream.accept_left_r) +
-                    32'(u_props.g_wr[w].taken_r) == 32'(u_props.g_wr[w].beats_r));
-            assert (32'(u_dma.g_wr_stream[w].u_wr_stream.issue_left_r) +
-                    32'(u_props.g_wr[w].addressed_r) + pending_aw_beats ==
-                    32'(u_props.g_wr[w].beats_r));
-            assert (32'(u_props.g_wr[w].taken_r) >=
-                    32'(u_props.g_wr[w].addressed_r) + pending_aw_beats);
-            assert (u_props.g_wr[w].error_r == (u_dma.g_wr_stream[w].u_wr_stream.err_r ||
-                    (pending_b && u_dma.b_err_r)));
-            assert (!u_props.g_wr[w].error_late_r || u_dma.g_wr_stream[w].u_wr_stream.err_r);
-            assert (u_dma.g_wr_stream[w].u_wr_stream.state_r != 2'd2 ||
-                    u_props.g_wr[w].error_r || u_props.g_wr[w].abort_r);
-            assert (!u_dma.g_wr_stream[w].u_wr_stream.done_r || u_props.g_wr[w].error_r ||
-                    u_props.g_wr[w].abort_r ||
-                    u_dma.g_wr_stream[w].u_wr_stream.issue_left_r == '0);
+          assert (32'(u_dma.g_wr_stream[w].u_wr_stream.unanswered_r[0]) +
+                  32'(u_dma.g_wr_stream[w].u_wr_stream.unanswered_r[1]) ==
+                  32'(u_dma.g_wr_stream[w].u_wr_stream.responses_r));
+          assert (32'(u_dma.g_wr_stream[w].u_wr_stream.unsent_r[0]) +
+                  32'(u_dma.g_wr_stream[w].u_wr_stream.unsent_r[1]) ==
+                  32'(u_dma.g_wr_stream[w].u_wr_stream.queued_r));
+          assert (order_beats[w] <= buffered);
+
+          // Queue
+          assert (held + done <= CMD_SLOTS);
+          assert (32'(u_props.g_wr[w].held_r) == held + done);
+          assert (!u_dma.g_wr_stream[w].u_wr_stream.open_r || held != 0);
+          assert (!u_props.g_wr[w].old_aw_r || (pending_aw && u_props.g_wr[w].held_r == 2'd2));
+          // A burst of slot 1 goes out only after the last one of slot 0
+          assert (!u_props.g_wr[w].old_aw_r || (u_props.g_wr[w].addressed_r[1] == '0 &&
+                  u_props.g_wr[w].owed_r[1] == '0));
+          assert (u_props.g_wr[w].held_r == 2'd2 || (u_props.g_wr[w].addressed_r[1] == '0 &&
+                  u_props.g_wr[w].owed_r[1] == '0 && u_props.g_wr[w].taken_r[1] == '0));
+          assert (u_props.g_wr[w].held_r != '0 || (u_props.g_wr[w].addressed_r[0] == '0 &&
+                  u_props.g_wr[w].owed_r[0] == '0 && u_props.g_wr[w].taken_r[0] == '0));
+          if (!u_dma.g_wr_stream[w].u_wr_stream.open_r) begin
+            assert (order_beats[w] == buffered);
           end
-          if (u_dma.g_wr_stream[w].u_wr_stream.state_r == 2'd1) begin
+          if (u_dma.g_wr_stream[w].u_wr_stream.open_r && !open_stopped) begin
             assert (32'(u_dma.g_wr_stream[w].u_wr_stream.unclaimed_r) + order_beats[w] ==
-                    32'(u_dma.g_wr_stream[w].u_wr_stream.u_buffer.stored_r) +
-                    32'(u_dma.g_wr_stream[w].u_wr_stream.u_buffer.read_pending_r) +
-                    32'(u_dma.g_wr_stream[w].u_wr_stream.u_buffer.staged_r));
-            assert (32'(u_props.g_wr[w].taken_r) ==
-                    32'(u_dma.g_wr_stream[w].u_wr_stream.unclaimed_r) +
-                    32'(u_props.g_wr[w].addressed_r) + pending_aw_beats);
+                    buffered);
+          end
+          for (int unsigned k = 0; k < CMD_SLOTS; k++) begin
+            if (k >= held) begin
+              assert (u_dma.g_wr_stream[w].u_wr_stream.unanswered_r[k] == '0);
+              assert (u_dma.g_wr_stream[w].u_wr_stream.unsent_r[k] == '0);
+              assert (!u_dma.g_wr_stream[w].u_wr_stream.stop_r[k]);
+              assert (!u_dma.g_wr_stream[w].u_wr_stream.err_r[k]);
+              assert (aw_beats[k] == 0);
+            end else begin
+              assert (32'(u_dma.g_wr_stream[w].u_wr_stream.unanswered_r[k]) ==
+                      32'(u_props.g_wr[w].owed_r[k+done]) + 32'(aw_beats[k] != 0) +
+                      32'(b_answer[k]));
+              assert (32'(u_props.g_wr[w].taken_r[k+done]) >=
+                      32'(u_props.g_wr[w].addressed_r[k+done]) + aw_beats[k]);
+              assert (u_props.g_wr[w].taken_r[k+done] <= u_props.g_wr[w].beats_r[k+done]);
+              assert (u_props.g_wr[w].error_r[k+done] ==
+                      (u_dma.g_wr_stream[w].u_wr_stream.err_r[k] ||
+                      (b_answer[k] && u_dma.b_err_r)));
+              assert (!u_dma.g_wr_stream[w].u_wr_stream.stop_r[k] ||
+                      u_props.g_wr[w].error_r[k+done] || u_props.g_wr[w].abort_r[k+done]);
+              if (!u_dma.g_wr_stream[w].u_wr_stream.stop_r[k]) begin
+                assert (!u_dma.g_wr_stream[w].u_wr_stream.err_r[k]);
+                assert (!u_props.g_wr[w].error_late_r[k+done]);
+                assert (!u_props.g_wr[w].abort_r[k+done]);
+              end
+              if (!(u_dma.g_wr_stream[w].u_wr_stream.open_r && k + 1 == held)) begin
+                assert (u_props.g_wr[w].taken_r[k+done] == u_props.g_wr[w].beats_r[k+done]);
+                if (!u_dma.g_wr_stream[w].u_wr_stream.stop_r[k]) begin
+                  assert (32'(u_props.g_wr[w].addressed_r[k+done]) + aw_beats[k] ==
+                          32'(u_props.g_wr[w].beats_r[k+done]));
+                end
+              end
+            end
+          end
+          if (u_dma.g_wr_stream[w].u_wr_stream.open_r) begin
+            assert (32'(u_dma.g_wr_stream[w].u_wr_stream.accept_left_r) +
+                    32'(u_props.g_wr[w].taken_r[open_slot+done]) ==
+                    32'(u_props.g_wr[w].beats_r[open_slot+done]));
+            assert (32'(u_dma.g_wr_stream[w].u_wr_stream.issue_left_r) +
+                    32'(u_props.g_wr[w].addressed_r[open_slot+done]) + aw_beats[open_slot] ==
+                    32'(u_props.g_wr[w].beats_r[open_slot+done]));
+            if (!open_stopped) begin
+              assert (u_dma.g_wr_stream[w].u_wr_stream.issue_left_r != '0);
+              assert (32'(u_props.g_wr[w].taken_r[open_slot+done]) ==
+                      32'(u_dma.g_wr_stream[w].u_wr_stream.unclaimed_r) +
+                      32'(u_props.g_wr[w].addressed_r[open_slot+done]) + aw_beats[open_slot]);
+            end
+          end
+          if (u_dma.g_wr_stream[w].u_wr_stream.done_r) begin
+            assert (u_props.g_wr[w].held_r != '0);
+            assert (u_dma.g_wr_stream[w].u_wr_stream.done_err_r == u_props.g_wr[w].error_r[0]);
+            assert (u_props.g_wr[w].owed_r[0] == '0);
+            assert (aw_slot != 0 || !pending_aw);
+            assert (u_props.g_wr[w].error_r[0] || u_props.g_wr[w].abort_r[0] ||
+                    u_props.g_wr[w].addressed_r[0] == u_props.g_wr[w].beats_r[0]);
           end
         end
       end
@@ -557,10 +710,18 @@ module stn_dma_formal
                u_dma.rd_req_valid != '0);
         cover (o_rd_done[0] && o_rd_err[0]);
         cover (o_wr_done[0] && o_wr_err[0]);
-        cover (o_rd_done[2] && !u_props.g_rd[2].error_r && !u_props.g_rd[2].abort_r &&
-               u_props.g_rd[2].beats_r > 1);
-        cover (o_wr_done[2] && !u_props.g_wr[2].error_r && !u_props.g_wr[2].abort_r &&
-               u_props.g_wr[2].beats_r > 1);
+        cover (o_rd_done[2] && !u_props.g_rd[2].error_r[0] && !u_props.g_rd[2].abort_r[0] &&
+               u_props.g_rd[2].beats_r[0] > 1);
+        cover (o_wr_done[2] && !u_props.g_wr[2].error_r[0] && !u_props.g_wr[2].abort_r[0] &&
+               u_props.g_wr[2].beats_r[0] > 1);
+        // The LLR stream alone with eight reads open, and a second command taken while the
+        // first is held, on a read and a write stream, the first ending with an error
+        cover (32'(g_rd_bursts[0].count_r) + 32'(o_axi_arvalid &&
+               o_axi_arid == RD_STREAM_ID[0]) == READS_OUTSTANDING);
+        cover (u_props.g_rd[1].accept && u_props.g_rd[1].remaining);
+        cover (u_props.g_wr[0].accept && u_props.g_wr[0].remaining);
+        cover (o_rd_done[1] && o_rd_err[1] && u_props.g_rd[1].held_r == 2'd2);
+        cover (o_wr_done[0] && o_wr_err[0] && u_props.g_wr[0].held_r == 2'd2);
       end
     end
   end
