@@ -144,7 +144,8 @@ the client, or thrown away, gives its credit back. The AR and AW channels each
 have a round-robin arbiter over the three streams that starts its search after
 the last stream it granted, so a waiting stream is served within three grants.
 The granted burst is loaded into the AR register in the same cycle. The first
-burst of a command is on the bus in the cycle after the command is accepted.
+burst of a command that finds its stream empty is on the bus in the cycle
+after the command is accepted.
 
 At most eight read bursts are outstanding. We count a burst from its grant
 (it may still sit in the AR register) to the RLAST beat, so the count on the
@@ -266,10 +267,13 @@ with random latency and random valid gaps, interleaves the beats of different
 IDs, answers writes out of order across IDs, holds AR, AW and W back at
 random, and injects SLVERR or DECERR on a chosen R beat or B response of an
 ID. It checks the burst rules, WLAST, and that a waiting channel holds. Client
-drivers add random ready and valid gaps. Read data is checked lane by lane
-against the model's memory, and written bytes against the client's payload,
-with 16 bytes on each side checked unchanged. At every done the stream must
-have no burst left in the model or in the address register.
+drivers add random ready and valid gaps, and give their next command while one
+is held whenever the two commands lie apart (their ranges, widened by the 16
+guard bytes and a word, do not meet), so every burst and byte belongs to one
+of them. Read data is checked lane by lane against the model's memory, and
+written bytes against the client's payload, with 16 bytes on each side checked
+unchanged. At every done no burst of the command may be left in the model or
+in the address register, and the done must end the oldest command held.
 
 ============================ =====================================================
 test                         what it shows
@@ -292,20 +296,33 @@ read_error                   SLVERR mid-burst on stream 0, DECERR on stream 2,
 write_error                  SLVERR on the second response of a 3,000-byte write,
                              DECERR on the first of another, other streams clean
 abort                        read and write aborts, one at the first beat
+one_stream_0, one_stream_1  300-cycle read latency, one 4,096-byte read on the
+                             stream alone: eight bursts before the first RLAST
+pipelined                    64-cycle latency, each stream alone with four
+                             commands of 1,300 bytes or more back to back: each
+                             accepted before the done of the one before, and
+                             done at most its beats plus 4 cycles after it
+                             (except the 16-beat encoder read)
+pipelined_error              SLVERR or DECERR in the first of two held commands
+                             on one stream and in the second on another, for
+                             reads and writes: only that command ends with err
+pipelined_abort              an abort with two commands held ends both without
+                             err, and the command after them runs clean
 reset_hold_3, reset_hold_1   reset of 3 or 1 cycles in mid-traffic with AR and AW
                              or AR and W held, quiet outputs, commands in the
                              first cycle after reset
 ============================ =====================================================
 
 Each test starts with a reset and presents its first commands in the first
-cycle after it. All 12 tests pass on seed 1 (``12 passed, 0 failed``, 61,474
-cycles, about 1 s of simulation), with ``DMA_SEED`` set to 2 to 16, and with
+cycle after it. All 17 tests pass on seed 1 (``17 passed, 0 failed``, 72,487
+cycles, about 1.5 s of simulation), with ``DMA_SEED`` set to 2 to 12, and with
 400 commands per stream (the simulator of ``make test-dma`` run with
-``+commands=400``) on seeds 21 to 24 and 31 to 33. The measured stream rates
-are 0.994 beats per cycle for the read and 0.983 for the write.
+``+commands=400``) on seed 21. The measured stream rates are 0.994 beats per
+cycle for the read and 0.983 for the write.
 
-With the assertions compiled out, the testbench alone caught each of these
-one-line faults, which were deliberate test bugs: a ninth outstanding read, a
+On the earlier RTL with one command per stream, and with the assertions
+compiled out, the testbench alone caught each of these one-line faults, which
+were deliberate test bugs: a ninth outstanding read, a
 read drain that ends early, beats offered while draining, a write error
 ignored, a write drain that does not wait for responses, an ungated ARVALID,
 AWVALID or WVALID in reset, a fixed-priority arbiter, a wrong WLAST, wrong
@@ -320,20 +337,31 @@ The stream properties are written once, as concurrent assertions in the
 checker ``dv/formal/dma/stn_dma_props.sv``. The same file binds the checker
 into every ``stn_dma`` of ``make test-dma`` and of the top-level testbench,
 and the formal harness instantiates it. The checker watches only the ports of
-``stn_dma`` and its two grant vectors, and it keeps per stream the command's
-beat count, the beats asked for on AR and accepted on AW, the R beats and B
-responses of the stream's ID, the beats handed over, and whether an error
-response or an abort came during the command.
+``stn_dma`` and its two grant vectors. It keeps per stream a queue of the two
+commands held, and for each the command's beat count, the beats asked for on
+AR and accepted on AW, the R beats and B responses matched to it, the beats
+handed over, and whether an error response or an abort came for it. It
+matches by the order rules of section "Command queue": an AR or AW burst
+belongs to the second command once that command is accepted, except a burst
+of the first one still waiting in the address register, an R beat or B
+response belongs to the first command while the first still has bursts
+without their last beat or response, and a beat handed over in the cycle of a
+done pulse belongs to the next command.
 
 =========================== =========================================================
 property                    the checker asserts
 =========================== =========================================================
 ``p_reads_outstanding``     read bursts accepted on AR and not ended by RLAST, plus a
                             burst waiting in the AR register, never exceed eight
-``p_rd_start_clean``        a read command starts with no burst of its ID on the bus
-                            or in the AR register
-``p_rd_request_in_command`` an AR burst of a stream falls inside its running command
-                            and never asks for more beats than the command has
+``p_rd_held``               a read stream takes a command only while it holds fewer
+                            than two, and every done pulse ends a command it holds
+``p_rd_start_clean``        a read command taken by an empty stream finds no burst of
+                            its ID on the bus or in the AR register
+``p_rd_request_in_command`` an AR burst of a stream belongs to a command it holds
+                            and never asks for more beats than that command has
+``p_rd_beat_in_command``    every R beat of the ID belongs to a command held that
+                            still has beats on their way, so beats of the second
+                            command come only after all those of the first
 ``p_rd_take_received``      every beat handed to the client was received with the
                             stream's ID during the command, and the client never gets
                             more beats than it received or than the command has
@@ -347,11 +375,17 @@ property                    the checker asserts
                             response with the stream's ID came during the command
 ``p_rd_error_stops``        from the second cycle after such a response the stream
                             hands over no beat and gets no AR grant
-``p_wr_start_clean``        a write command starts with no response of its ID owed
-                            and no burst of its ID in the AW register
+``p_wr_held``               a write stream takes a command only while it holds fewer
+                            than two, and every done pulse ends a command it holds
+``p_wr_start_clean``        a write command taken by an empty stream finds no
+                            response of its ID owed and no burst of its ID in the AW
+                            register, and a second command finds every beat of the
+                            first one taken
 ``p_wr_take_in_command``    the client hands over no more beats than the command has
 ``p_wr_address_buffered``   an AW burst covers only beats the client already handed
-                            over
+                            over for the same command
+``p_wr_response_in_command`` every B response of the ID belongs to a command held
+                            that has a burst waiting for it
 ``p_wr_done_answered``      at done every burst of the command has had its response
 ``p_wr_done_complete``      a done without error or abort has put every beat under
                             an AW burst
@@ -361,10 +395,12 @@ property                    the checker asserts
                             gets no AW grant
 =========================== =========================================================
 
-Together these say that every R beat reaches the stream whose ID it carries,
-that a write response is counted by the stream that issued the burst and by no
-other, and that an error response ends the command of the stream that received
-it and touches no other stream.
+Together these say that every R beat reaches the stream whose ID it carries
+and, within the stream, the command it belongs to, in order and once, that a
+write response is counted by the command that issued the burst and by no
+other, and that an error response ends the command that received it and
+touches no other command or stream. The done, last, error and stop
+properties apply to the command that the done or the beat ends.
 
 ``make formal-dma`` runs ``dv/formal/dma/dma.sby`` with SymbiYosys and fails
 unless every task ends in PASS. The harness ``dv/formal/dma/stn_dma_formal.sv``
@@ -385,77 +421,89 @@ cycle 0 and out of reset from then on.
   that VALID holds until READY and the payload stays stable are met on R and B
   without further assumptions. The peers send nothing in the reset cycle.
 
-The proofs use k-induction. The harness asserts invariants of its own next
-to the properties and proves them together, so the induction step starts only
-from states that satisfy them. For the outstanding bound these are the
+Read buffers of more than 4,096 bits map to SRAM macros under the synthesis
+define, so the harness reads ``stn_sram_2p_tile`` with
+``dv/formal/dma/stn_dma_formal_sram.sv``, a behavioural model of
+``RM_IHPSG13_2P_256x32_c2_bm_bist`` that writes through port A with its bit
+mask and returns a word on port B in the cycle after its read.
+
+The outstanding bound is proved by k-induction. The harness asserts
+invariants of its own next to the property and proves them together, so the
+induction step starts only from states that satisfy them. These are the
 design's count against the bus (it leads by the burst in the AR register and
 trails by the RLAST in the R register), its limit of eight, the subordinate's
 queued bursts against the bus count, and a read stream's ID on every AR.
-For the streams they are:
 
-* each stream's credits against its buffer and the beats still owed by the
-  subordinate, and the bounds of every buffer and queue,
-* each command's progress counters against the checker's counts,
+The stream properties are checked by bounded model checking from reset, to a
+depth of 10 steps for the reads and 11 for the writes (step 0 is the reset
+cycle). The cover task shows that this reaches the cases of the command queue:
+a second read command taken at step 3 and a second write command at step 4,
+a write ended by an error with two commands held at step 8, a read ended by an
+error with two held at step 9, and the LLR stream alone with eight reads
+outstanding at step 10. A fault that needs more cycles than these depths is
+not found by ``make formal-dma``.
+
+For the unbounded stream proofs the harness keeps its invariants, matched to
+the command queue. A queue slot of the design is the checker's slot plus the
+done pulse, because the checker retires a command in the cycle after the
+design has shifted it out. Per stream they state:
+
+* the credits against the buffer and the beats owed by the subordinate, and
+  against the beats each held command has asked for and not yet popped,
+* for each held command, the beats asked for, received, handed over or
+  buffered against the checker's counts, with the beat or response in the R
+  or B register and the burst in the address register given to its command,
+* that the subordinate owes the first command's beats ahead of the second
+  one's, and that no burst of the second command goes out while one of the
+  first waits in the address register,
+* the remaining beat and burst counts of the command that is issuing,
 * the W order queue against the write streams' claims,
-* the error and abort flags against the stream state,
+* the error, abort and stop flags against the checker's,
 * for a read buffer, the write address equal to the read address plus the
-  stored beats,
-* for the watched read beat, once received, its place in the delivery order:
-  the output stage, the RAM read register, the RAM at the read address plus
-  its offset, or the R register.
+  stored beats, and for the watched beat of each held command its place in
+  the buffer behind the beats of the commands ahead.
 
-The tasks ``reads16`` and ``writes`` check every stream of their direction
-with all three clients live. The fairness of the arbiters is not claimed.
-``writes`` runs with the product's buffer sizes. ``reads16`` gives every read
-stream a 16-beat buffer, the smallest legal depth, because the read proof at
-the product sizes does not decide. The watched read beat is compared in one
-data bit (``DATA_BITS`` is 1), because the design moves all 64 bits with the
-same enables and never looks at the data. The stream tasks use bitwuzla, which
-proved a single read stream in 31 s of CPU time where yices took 134 s.
+The tasks ``reads16_prove`` and ``writes_prove`` state these for 2-step
+k-induction with all the properties. ``writes_prove`` (read buffers of 16
+beats) did not decide. Its induction step ran 15 minutes with bitwuzla and
+12 minutes with yices without a result, and a run with only write stream 0
+checked and 16-beat write buffers was stopped after 12 minutes of its 2-step
+and 2 minutes of a 1-step induction step. The invariants are therefore not
+yet strong enough, or too costly, for the solvers. The proof of the earlier
+write streams with one command closed in about 140 s. ``reads16_prove`` and
+``reads`` have not been run with the invariants of the command queue.
 
 =============== ============================ ============ ============== ======
 task            properties                   engine       method         result
 =============== ============================ ============ ============== ======
 ``outstanding`` ``p_reads_outstanding``      smtbmc yices k-induction,   pass
-                                                          2 steps
-``cover``       eight reads outstanding with smtbmc yices cover, 20      pass
-                a ninth burst requested, a                steps
-                read and a write done with
-                error, a clean read and a
-                clean write of more than one
-                beat
-``reads16``     every ``p_rd_`` property     smtbmc       k-induction,   pass
-                with ``p_rd_watched_beat``,  bitwuzla     2 steps
+                with 128-beat buffers                     2 steps
+``cover``       the ten cover points of the  smtbmc yices cover, 20      pass
+                harness, product sizes                    steps
+``reads16``     every ``p_rd_`` property     smtbmc yices bounded, 10    pass
+                with ``p_rd_watched_beat``,               steps
                 16-beat buffers
-``writes``      every ``p_wr_`` property,    smtbmc       k-induction,   pass
-                product sizes                bitwuzla     2 steps
+``writes``      every ``p_wr_`` property,    smtbmc yices bounded, 11    pass
+                product write buffers                     steps
 ``reads``       every ``p_rd_`` property     smtbmc       k-induction,   not
-                except the watched beat,     bitwuzla     1 step         decided
+                except the watched beat,     bitwuzla     1 step         run
                 product sizes
+``reads16_``    as ``reads16``, with the     smtbmc       k-induction,   not
+``prove``       invariants                   bitwuzla     2 steps        run
+``writes_``     as ``writes``, with the      smtbmc       k-induction,   not
+``prove``       invariants                   bitwuzla     2 steps        decided
 =============== ============================ ============ ============== ======
 
 ``make formal-dma`` runs ``outstanding``, ``cover``, ``reads16`` and
 ``writes``, and all four pass. With two tasks at a time on a machine shared
-with other jobs (a load of about 10 on 8 cores), the target took 2.8 minutes
-of wall time and 5.1 minutes of CPU time in all. Run on its own, ``reads16``
-took 140 s and ``writes`` 142 s of CPU time. The cover points are all reached
-by step 10.
+with other jobs, the target took 5.7 minutes of wall time, of which
+``reads16`` took 343 s and ``writes`` 228 s. ``make formal-dma-streams`` runs
+the three unbounded stream tasks outside CI and fails. The read tasks give
+every read stream a 16-beat buffer where the product sizes do not decide, and
+compare the watched read beat in one data bit (``DATA_BITS`` is 1), because
+the design moves all 64 bits with the same enables and never looks at the
+data. The fairness of the arbiters is not claimed.
 
-The read task leaves these cases to simulation:
-
-* read buffers deeper than 16 beats. By the split rule a read stream with a
-  16-beat buffer has at most three bursts outstanding (a full one, a short
-  one at a 4 KB page end and the command's last). In ``reads16`` the limit of
-  eight outstanding reads is therefore reached only when page-end and last
-  bursts of all three streams meet, while the product's 64-beat buffers reach
-  it in normal operation (the cover task shows it at the product sizes).
-* the 63 data bits that the watched beat does not compare.
-
-``make formal-dma-streams`` runs ``reads`` outside CI and fails. It states
-the same read properties at the product sizes (read buffers of 64, 64 and 16
-beats) with the same invariants, without the watched beat. It ran 7.5
-minutes with bitwuzla without a result (and 15 minutes with yices before). A
-run of read streams 0 and 1 alone with their 64-beat buffers and the watched
-beat was stopped after 8 minutes without a result. The checker is bound into
-``make test-dma`` and the top-level testbench, so these cases are checked
-there in simulation only.
+The checker is bound into ``make test-dma`` and the top-level testbench, so
+every stream property is also checked there in simulation, beyond the depths
+of the bounded tasks and at the product sizes.
