@@ -300,7 +300,9 @@ through ``stn_dma``: budgets, rv, HARQ, repetition          13 (second build)
 =========================================================== =================
 
 All 193 checks pass on each of seeds 1 to 3 and the ``stn_dma`` build passes
-its 13, and seeds 4 to 30 were run once without a failure. The checks were
+its 13. Seeds 4 to 30 were run once without a failure on the RTL that waited
+for the first command's done, and seeds 4 to 9 on the RTL that issues both
+commands of a walk back to back. The checks were
 shown to fail on deliberate test bugs, a sample of one-line faults of the
 first-transmission path (filler value, tail index, head lane, beyond compare,
 abort, status, reclaim lead, ring ready, group size, parity-2 wrap row,
