@@ -296,7 +296,7 @@ read_error                   SLVERR mid-burst on stream 0, DECERR on stream 2,
 write_error                  SLVERR on the second response of a 3,000-byte write,
                              DECERR on the first of another, other streams clean
 abort                        read and write aborts, one at the first beat
-one_stream_0, one_stream_1  300-cycle read latency, one 4,096-byte read on the
+one_stream_0, one_stream_1   300-cycle read latency, one 4,096-byte read on the
                              stream alone: eight bursts before the first RLAST
 pipelined                    64-cycle latency, each stream alone with four
                              commands of 1,300 bytes or more back to back: each
@@ -348,52 +348,52 @@ response belongs to the first command while the first still has bursts
 without their last beat or response, and a beat handed over in the cycle of a
 done pulse belongs to the next command.
 
-=========================== =========================================================
-property                    the checker asserts
-=========================== =========================================================
-``p_reads_outstanding``     read bursts accepted on AR and not ended by RLAST, plus a
-                            burst waiting in the AR register, never exceed eight
-``p_rd_held``               a read stream takes a command only while it holds fewer
-                            than two, and every done pulse ends a command it holds
-``p_rd_start_clean``        a read command taken by an empty stream finds no burst of
-                            its ID on the bus or in the AR register
-``p_rd_request_in_command`` an AR burst of a stream belongs to a command it holds
-                            and never asks for more beats than that command has
-``p_rd_beat_in_command``    every R beat of the ID belongs to a command held that
-                            still has beats on their way, so beats of the second
-                            command come only after all those of the first
-``p_rd_take_received``      every beat handed to the client was received with the
-                            stream's ID during the command, and the client never gets
-                            more beats than it received or than the command has
-``p_rd_watched_beat``       the n-th beat handed over carries the data of the n-th R
-                            beat of that ID in the command (n any index in a proof,
-                            a pseudo-random one per command in simulation)
-``p_rd_last``               ``o_rd_last`` marks exactly the command's last beat
-``p_rd_done_drained``       at done no burst of the stream is left on the bus
-``p_rd_done_complete``      a done without error or abort has handed over every beat
-``p_rd_error_own``          ``o_rd_err`` at done is high exactly when an error
-                            response with the stream's ID came during the command
-``p_rd_error_stops``        from the second cycle after such a response the stream
-                            hands over no beat and gets no AR grant
-``p_wr_held``               a write stream takes a command only while it holds fewer
-                            than two, and every done pulse ends a command it holds
-``p_wr_start_clean``        a write command taken by an empty stream finds no
-                            response of its ID owed and no burst of its ID in the AW
-                            register, and a second command finds every beat of the
-                            first one taken
-``p_wr_take_in_command``    the client hands over no more beats than the command has
-``p_wr_address_buffered``   an AW burst covers only beats the client already handed
-                            over for the same command
-``p_wr_response_in_command`` every B response of the ID belongs to a command held
-                            that has a burst waiting for it
-``p_wr_done_answered``      at done every burst of the command has had its response
-``p_wr_done_complete``      a done without error or abort has put every beat under
-                            an AW burst
-``p_wr_error_own``          ``o_wr_err`` at done is high exactly when an error
-                            response with the stream's ID came during the command
-``p_wr_error_stops``        from the second cycle after such a response the stream
-                            gets no AW grant
-=========================== =========================================================
+============================= =========================================================
+property                      the checker asserts
+============================= =========================================================
+``p_reads_outstanding``       read bursts accepted on AR and not ended by RLAST, plus a
+                              burst waiting in the AR register, never exceed eight
+``p_rd_held``                 a read stream takes a command only while it holds fewer
+                              than two, and every done pulse ends a command it holds
+``p_rd_start_clean``          a read command taken by an empty stream finds no burst of
+                              its ID on the bus or in the AR register
+``p_rd_request_in_command``   an AR burst of a stream belongs to a command it holds
+                              and never asks for more beats than that command has
+``p_rd_beat_in_command``      every R beat of the ID belongs to a command held that
+                              still has beats on their way, so beats of the second
+                              command come only after all those of the first
+``p_rd_take_received``        every beat handed to the client was received with the
+                              stream's ID during the command, and the client never gets
+                              more beats than it received or than the command has
+``p_rd_watched_beat``         the n-th beat handed over carries the data of the n-th R
+                              beat of that ID in the command (n any index in a proof,
+                              a pseudo-random one per command in simulation)
+``p_rd_last``                 ``o_rd_last`` marks exactly the command's last beat
+``p_rd_done_drained``         at done no burst of the command is left on the bus
+``p_rd_done_complete``        a done without error or abort has handed over every beat
+``p_rd_error_own``            ``o_rd_err`` at done is high exactly when an error
+                              response came for one of the command's bursts
+``p_rd_error_stops``          from the second cycle after such a response no beat of
+                              the command is handed over and no AR grant is its own
+``p_wr_held``                 a write stream takes a command only while it holds fewer
+                              than two, and every done pulse ends a command it holds
+``p_wr_start_clean``          a write command taken by an empty stream finds no
+                              response of its ID owed and no burst of its ID in the AW
+                              register, and a second command finds every beat of the
+                              first one taken
+``p_wr_take_in_command``      the client hands over no more beats than the command has
+``p_wr_address_buffered``     an AW burst covers only beats the client already handed
+                              over for the same command
+``p_wr_response_in_command``  every B response of the ID belongs to a command held
+                              that has a burst waiting for it
+``p_wr_done_answered``        at done every burst of the command has had its response
+``p_wr_done_complete``        a done without error or abort has put every beat under
+                              an AW burst
+``p_wr_error_own``            ``o_wr_err`` at done is high exactly when an error
+                              response came for one of the command's bursts
+``p_wr_error_stops``          from the second cycle after such a response no AW grant
+                              is the command's own
+============================= =========================================================
 
 Together these say that every R beat reaches the stream whose ID it carries
 and, within the stream, the command it belongs to, in order and once, that a
@@ -473,26 +473,26 @@ yet strong enough, or too costly, for the solvers. The proof of the earlier
 write streams with one command closed in about 140 s. ``reads16_prove`` and
 ``reads`` have not been run with the invariants of the command queue.
 
-=============== ============================ ============ ============== ======
-task            properties                   engine       method         result
-=============== ============================ ============ ============== ======
-``outstanding`` ``p_reads_outstanding``      smtbmc yices k-induction,   pass
-                with 128-beat buffers                     2 steps
-``cover``       the ten cover points of the  smtbmc yices cover, 20      pass
-                harness, product sizes                    steps
-``reads16``     every ``p_rd_`` property     smtbmc yices bounded, 10    pass
-                with ``p_rd_watched_beat``,               steps
-                16-beat buffers
-``writes``      every ``p_wr_`` property,    smtbmc yices bounded, 11    pass
-                product write buffers                     steps
-``reads``       every ``p_rd_`` property     smtbmc       k-induction,   not
-                except the watched beat,     bitwuzla     1 step         run
-                product sizes
-``reads16_``    as ``reads16``, with the     smtbmc       k-induction,   not
-``prove``       invariants                   bitwuzla     2 steps        run
-``writes_``     as ``writes``, with the      smtbmc       k-induction,   not
-``prove``       invariants                   bitwuzla     2 steps        decided
-=============== ============================ ============ ============== ======
+===================== ============================ ============ ============== =======
+task                  properties                   engine       method         result
+===================== ============================ ============ ============== =======
+``outstanding``       ``p_reads_outstanding``      smtbmc yices k-induction,   pass
+                      with 128-beat buffers                     2 steps
+``cover``             the ten cover points of the  smtbmc yices cover, 20      pass
+                      harness, product sizes                    steps
+``reads16``           every ``p_rd_`` property     smtbmc yices bounded, 10    pass
+                      with ``p_rd_watched_beat``,               steps
+                      16-beat buffers
+``writes``            every ``p_wr_`` property,    smtbmc yices bounded, 11    pass
+                      product write buffers                     steps
+``reads``             every ``p_rd_`` property     smtbmc       k-induction,   not run
+                      except the watched beat,     bitwuzla     1 step
+                      product sizes
+``reads16_prove``     as ``reads16``, with the     smtbmc       k-induction,   not run
+                      invariants                   bitwuzla     2 steps
+``writes_prove``      as ``writes``, with the      smtbmc       k-induction,   not
+                      invariants                   bitwuzla     2 steps        decided
+===================== ============================ ============ ============== =======
 
 ``make formal-dma`` runs ``outstanding``, ``cover``, ``reads16`` and
 ``writes``, and all four pass. With two tasks at a time on a machine shared
