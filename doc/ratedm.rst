@@ -71,7 +71,7 @@ address, so a beat always fills one aligned word and the first and last beats
 can be partial. A1 takes up to eight bytes from any offset. The ready toward
 the stream is a register that is set while a word is free, so the stream's
 ready path does not depend on the walk. The single read command of E bytes is
-issued at the start pulse, and ``o_first_fetch`` pulses when it is accepted.
+issued at the start pulse.
 
 Column buffers
 --------------
@@ -208,7 +208,6 @@ port                         dir   meaning
 ``o_busy``                   out   from the start pulse to the done pulse
 ``o_done``, ``o_status``     out   done pulse, OK or the AXI stream error
 ``o_sb_write_issued``        out   a soft-buffer write command was accepted
-``o_first_fetch``            out   pulse when the LLR read command is accepted
 ``o_llr_*``, ``i_llr_*``     both  DMA read stream 0 (channel LLRs)
 ``o_sb_rd_*``, ``i_sb_rd_*`` both  DMA read stream 1 (stored soft buffer)
 ``o_sb_*``, ``i_sb_*``       both  DMA write stream 0 (soft buffer)
@@ -224,7 +223,7 @@ The load budgets are for K = 6,144, E = 18,444 and Ncb = 18,528 with
 ``sb_write``, and ``make test-ratedm`` measures them (section
 "Verification"). A first transmission at rv 0 is counted from the start pulse
 to the done pulse. A retransmission, which also reads the 18,528 stored bytes,
-is counted from the LLR read command (``o_first_fetch``) to the done pulse.
+is counted from the acceptance of the LLR read command to the done pulse.
 
 =============================================== ======== ===============
 run                                             budget   cycles

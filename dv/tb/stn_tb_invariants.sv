@@ -384,7 +384,7 @@ bind stn_top stn_tb_invariants u_invariants (
     .i_encode_start    (enc_start),
     .i_enc_busy        (enc_busy),
     .i_enc_done        (enc_done),
-    .i_dec_stream_open (!wr_cmd_ready[WR_DEC] || wr_done[WR_DEC]),
+    .i_dec_stream_open ((u_dma.g_wr_stream[WR_DEC].u_wr_stream.held_r != '0) || wr_done[WR_DEC]),
     .i_dec_stream_owed (u_dma.g_wr_stream[WR_DEC].u_wr_stream.accept_left_r != '0),
     .i_check_stage     (u_sched.u_dispatch.state_r == u_sched.u_dispatch.DISP_QPP),
     .i_check_running   (u_sched.u_dispatch.u_qpp_check.state_r !=
