@@ -7,6 +7,7 @@ class stn_tb_axil_host;
   virtual stn_tb_axil_if vif;
   stn_rng                rng;
   int                    max_delay = 3;
+  bit                    hold_rready;  // keeps RREADY low, with the same draws
   semaphore              write_lock;
   semaphore              read_lock;
 
@@ -100,7 +101,7 @@ class stn_tb_axil_host;
     vif.araddr <= addr;
     vif.arprot <= 3'(rng.next32());
     vif.arvalid <= ar_wait == 0;
-    vif.rready <= chance(50);
+    vif.rready <= chance(50) && !hold_rready;
     resp = RESP_ABORT;
     data = '0;
     forever begin
@@ -114,7 +115,7 @@ class stn_tb_axil_host;
       if (vif.arvalid && vif.arready) ar_done = 1'b1;
       if (ar_wait > 0) ar_wait--;
       vif.arvalid <= !ar_done && ar_wait == 0;
-      vif.rready  <= chance(60);
+      vif.rready  <= chance(60) && !hold_rready;
     end
     vif.arvalid <= 1'b0;
     vif.rready  <= 1'b0;

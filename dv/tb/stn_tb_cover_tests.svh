@@ -37,8 +37,67 @@ class stn_tb_cover_tests extends stn_tb_feature_tests;
     return j;
   endfunction
 
+  // READ BURSTS OPEN AT THE PORT
+  // Counted from the AR handshake to the RLAST handshake. A quiet stretch is a run of edges
+  // with eight bursts open, ARREADY high and no R beat, so the block itself holds back
+  // the next read while the data of all eight is still on its way.
+  localparam int READS_ALLOWED = 8;  // interface note, section "Ports"
+  localparam int QUIET_WANTED = 32;
+
+  int  port_open;
+  int  port_open_max;
+  int  port_open_id[16];
+  int  over_limit;
+  int  quiet_run;
+  int  quiet_longest;
+  int  three_streams;  // edges with bursts of IDs 0, 1 and 4 open at once
+
+  task watch_reads_open();
+    virtual stn_tb_axi_if axi = env.mem.vif;
+    forever begin
+      bit ar_taken;
+      bit last_taken;
+      @(posedge axi.i_clk);
+      if (!axi.rst_n) begin
+        port_open = 0;
+        foreach (port_open_id[i]) port_open_id[i] = 0;
+        quiet_run = 0;
+        continue;
+      end
+      ar_taken = axi.arvalid && axi.arready;
+      last_taken = axi.rvalid && axi.rready && axi.rlast;
+      if (port_open == READS_ALLOWED && axi.arready && !axi.rvalid) begin
+        quiet_run++;
+        if (quiet_run > quiet_longest) quiet_longest = quiet_run;
+      end else begin
+        quiet_run = 0;
+      end
+      if (port_open_id[0] > 0 && port_open_id[1] > 0 && port_open_id[4] > 0) three_streams++;
+      if (ar_taken) begin
+        port_open++;
+        port_open_id[int'(axi.arid)]++;
+      end
+      if (last_taken) begin
+        port_open--;
+        port_open_id[int'(axi.rid)]--;
+      end
+      if (port_open > port_open_max) port_open_max = port_open;
+      if (port_open > READS_ALLOWED) begin
+        over_limit++;
+        if (over_limit == 1) begin
+          stn_tb_report::fail(-1, $sformatf("read bursts open after cycle %0d", env.vif.cycle),
+                              $sformatf("at most %0d", READS_ALLOWED), $sformatf("%0d",
+                              port_open));
+        end
+      end
+    end
+  endtask
+
   task reads_open8();
     stn_tb_job list[$];
+    fork
+      watch_reads_open();
+    join_none
     env.mem.cfg.ar_ready_pct = 100;
     env.mem.cfg.r_valid_pct = 100;
     for (int round = 0; round < 2 + jobs; round++) begin
@@ -55,13 +114,21 @@ class stn_tb_cover_tests extends stn_tb_feature_tests;
       foreach (list[i]) env.submit(list[i], 1'b0);
       env.advance_pi();
       env.drain(1500000);
-      $display("READS_OPEN round %0d: at most %0d read bursts open so far", round,
-               env.mem.reads_open_max);
+      $display("READS_OPEN round %0d: at most %0d open, longest quiet stretch %0d edges, %0d %s",
+               round, port_open_max, quiet_longest, three_streams,
+               "edges with IDs 0, 1 and 4 open");
     end
-    if (env.mem.reads_open_max != READS_OUTSTANDING) begin
-      stn_tb_report::fail(-1, "test precondition: read bursts open at once",
-                          $sformatf("%0d", READS_OUTSTANDING),
-                          $sformatf("at most %0d", env.mem.reads_open_max));
+    if (port_open_max != READS_ALLOWED) begin
+      stn_tb_report::fail(-1, "read bursts open at once at the port",
+                          $sformatf("%0d", READS_ALLOWED), $sformatf("at most %0d", port_open_max));
+    end
+    if (quiet_longest < QUIET_WANTED) begin
+      stn_tb_report::fail(-1, "test precondition: edges in a row with eight open, ARREADY high, no R beat",
+                          $sformatf("at least %0d", QUIET_WANTED), $sformatf("%0d", quiet_longest));
+    end
+    if (three_streams == 0) begin
+      stn_tb_report::fail(-1, "test precondition: LLR, soft-buffer and encoder reads open at once",
+                          "some edge", "none");
     end
     env.mem.cfg = new();
     finish_jobs(100000);

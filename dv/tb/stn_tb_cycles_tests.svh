@@ -411,6 +411,101 @@ class stn_tb_cycles_tests;
     check_exact(encode, what);
   endtask
 
+  // ENCODE BEHIND A HELD COMBINING LOAD
+  // ARREADY is held low from the start of a combining load, so its first burst waits on the
+  // channel while its other stream asks as well. The encode job's first read, at LLR_ADDR,
+  // falls due during the hold, and ARREADY rises n cycles later. The round-robin then takes
+  // the combining load's other stream after the held burst, ahead of the encode stream, so a
+  // burst first shown on ARVALID after the read fell due goes out before it.
+  task ahead_case(int n);
+    stn_tb_job cal_encode = encode_job(K_MAX, env.range(600, 2000), "encode, free channel");
+    stn_tb_job combining = env.gen.make(stn_qpp_table::k_at(env.range(60, 100)));
+    stn_tb_job encode = encode_job(K_MAX, 32767, "encode behind a held combining load");
+    string     what = $sformatf("n=%0d, a combining load granted ahead of the input read", n);
+    longint    taken;
+    longint    request;
+    longint    due;
+    longint    deadline;
+    int        holder;
+    int        earlier;
+    int        ahead = 0;
+    string     ahead_ids = "";
+
+    // Free channel, where CYCLES is checked as well
+    cal_encode.d.irq = 1'b1;
+    env.mem.cfg.ar_ready_pct = 100;
+    quiet();
+    env.submit(cal_encode, 1'b0);
+    advance_to(env.submitted, taken);
+    wait_first_request(cal_encode, request);
+    note_offset(1'b1, int'(request - taken), cal_encode.num);
+    settle();
+    check_exact(cal_encode, "on a free read address channel");
+
+    // Combining load held on the channel with both its streams asking
+    combining.d.harq = 1'b1;
+    combining.d.sb_write = 1'b0;
+    combining.d.iter_limit = ITER_W'(1);
+    combining.d.irq = 1'b0;
+    combining.what = "combining load held on the read address channel";
+    env.prepare(combining);
+    encode.d.irq = 1'b1;
+    quiet();
+    env.submit(combining, 1'b0);
+    env.submit(encode, 1'b0);
+    @(negedge env.vif.i_clk);
+    env.mem.cfg.ar_ready_pct = 0;
+    advance_to(env.submitted - 1, taken);
+    deadline = longint'(env.vif.cycle) + WAIT_MAX;
+    do @(negedge env.vif.i_clk);
+    while (!env.mem.vif.arvalid && longint'(env.vif.cycle) < deadline);
+    env.cycles(40);
+
+    // The encode job's read falls due in the hold
+    earlier = ring_pi_taken.size();
+    fork
+      advance_to(env.submitted, taken);
+      begin
+        while (ring_pi_taken.size() <= earlier) @(negedge env.vif.i_clk);
+        due = ring_pi_taken[earlier] + longint'(encode_offset[0]);
+        ar_ready_from(due + n, 100, encode.num);
+      end
+    join
+    wait_first_request(encode, request);
+    env.consumer_paused = 1'b0;
+    settle();
+    env.mem.cfg = new();
+
+    holder = holder_at(due);
+    if (holder < 0 || bus.err_reads[holder].issued != due + n
+        || !(bus.err_reads[holder].id inside {int'(STREAM_LLR_RD), int'(STREAM_SB_RD)})) begin
+      stn_tb_report::fail(encode.num,
+                          "test precondition: combining burst on the channel when the input fell due",
+                          $sformatf("ID 0 or 1 accepted at cycle %0d", due + n),
+                          holder < 0 ? "channel idle" : $sformatf("ID %0d shown %0d accepted %0d",
+                          bus.err_reads[holder].id, bus.err_reads[holder].shown,
+                          bus.err_reads[holder].issued));
+    end
+    foreach (bus.err_reads[i]) begin
+      if (bus.err_reads[i].shown > due && bus.err_reads[i].issued < request
+          && bus.err_reads[i].id != int'(STREAM_ENC_RD)) begin
+        ahead++;
+        ahead_ids = {ahead_ids, $sformatf(" %0d", bus.err_reads[i].id)};
+      end
+    end
+    if (ahead == 0) begin
+      stn_tb_report::fail(encode.num,
+                          "test precondition: burst of another stream shown after the input fell due and taken first",
+                          "at least one", "none");
+    end
+    $display("CYCLES_AR_WAIT ahead n=%0d: due %0d, held burst ID %0d accepted %0d, %0d %s%s",
+             n, due, holder < 0 ? -1 : bus.err_reads[holder].id,
+             holder < 0 ? -1 : bus.err_reads[holder].issued, ahead,
+             $sformatf("granted ahead (IDs%s), ", ahead_ids),
+             $sformatf("first request %0d (%0d late)", request, request - due));
+    check_exact(encode, what);
+  endtask
+
   task ar_wait();
     env.set_irq_enable(1'b1);
     env.auto_resume = 1'b0;
@@ -423,10 +518,12 @@ class stn_tb_cycles_tests;
     held_case(HOLD_CYCLES[env.range(0, 2)], 1'b1);
     full_case(1'b0);
     full_case(1'b1);
+    ahead_case(1);
+    ahead_case(20);
     env.auto_resume = 1'b1;
     env.consumer_paused = 1'b0;
     env.drain(200000);
     env.final_checks();
-    stn_tb_report::check_int(-1, "jobs with CYCLES checked exactly", 12, exact_cases);
+    stn_tb_report::check_int(-1, "jobs with CYCLES checked exactly", 16, exact_cases);
   endtask
 endclass

@@ -4,6 +4,11 @@ class stn_tb_tests;
   localparam int SLVERR = stn_tb_axil_host::RESP_SLVERR;
   localparam int ABORT = stn_tb_axil_host::RESP_ABORT;
 
+  // Decoder note, sections "Conventions" and "Branch metrics"
+  localparam int LIMIT = 88;  // of Ls + La
+  localparam int CHANNEL_LIMIT = 31;
+  localparam int FLOOR = -128;  // start vector of engine 0
+
   stn_tb_env env;
   int        jobs;  // job count of the random parts
   string     latency_file;
@@ -278,10 +283,194 @@ class stn_tb_tests;
   endtask
 
   // RESET AGAINST AXI4-LITE TRAFFIC
+  // One sample of the host port per clock edge
+  typedef struct {
+    longint cycle;
+    bit     rst_n;
+    bit     awvalid;
+    bit     awready;
+    bit     wvalid;
+    bit     wready;
+    bit     bvalid;
+    bit     bready;
+    bit     arvalid;
+    bit     arready;
+    bit     rvalid;
+    bit     rready;
+  } axil_edge_t;
+
+  localparam int AXIL_AW = 0;
+  localparam int AXIL_W = 1;
+  localparam int AXIL_B = 2;
+  localparam int AXIL_AR = 3;
+  localparam int AXIL_R = 4;
+
+  axil_edge_t axil_edges[$];
+  bit         axil_recording;
+
+  task record_axil_edges();
+    axil_edge_t sample;
+    forever begin
+      @(posedge env.vif.i_clk);
+      if (!axil_recording) continue;
+      sample.cycle = longint'(env.vif.cycle);
+      sample.rst_n = env.vif.rst_n;
+      sample.awvalid = env.vif.awvalid;
+      sample.awready = env.vif.awready;
+      sample.wvalid = env.vif.wvalid;
+      sample.wready = env.vif.wready;
+      sample.bvalid = env.vif.bvalid;
+      sample.bready = env.vif.bready;
+      sample.arvalid = env.vif.arvalid;
+      sample.arready = env.vif.arready;
+      sample.rvalid = env.vif.rvalid;
+      sample.rready = env.vif.rready;
+      axil_edges.push_back(sample);
+    end
+  endtask
+
+  // First handshake edge of a channel in [from, to), -1 if none
+  function int axil_handshake(int channel, int from, int to);
+    for (int i = from; i < to && i < axil_edges.size(); i++) begin
+      case (channel)
+        AXIL_AW: if (axil_edges[i].awvalid && axil_edges[i].awready) return i;
+        AXIL_W: if (axil_edges[i].wvalid && axil_edges[i].wready) return i;
+        AXIL_B: if (axil_edges[i].bvalid && axil_edges[i].bready) return i;
+        AXIL_AR: if (axil_edges[i].arvalid && axil_edges[i].arready) return i;
+        default: if (axil_edges[i].rvalid && axil_edges[i].rready) return i;
+      endcase
+    end
+    return -1;
+  endfunction
+
+  // Last handshake edge of a channel in [from, to), -1 if none
+  function int axil_last_handshake(int channel, int from, int to);
+    int found = -1;
+    for (int i = axil_handshake(channel, from, to); i >= 0; i = axil_handshake(channel, i + 1, to)) begin
+      found = i;
+    end
+    return found;
+  endfunction
+
+  // VALID of the host on AW, W or AR
+  function bit axil_valid(int channel, int i);
+    case (channel)
+      AXIL_AW: return axil_edges[i].awvalid;
+      AXIL_W: return axil_edges[i].wvalid;
+      default: return axil_edges[i].arvalid;
+    endcase
+  endfunction
+
+  // The access presented at the first edge out of reset must be held there until its
+  // handshake, which must come
+  function void check_first_access(int reset_num, int first, bit [2:0] channels);
+    string names[3] = '{"AWVALID", "WVALID", "ARVALID"};
+    int    channel_of[3] = '{AXIL_AW, AXIL_W, AXIL_AR};
+    for (int c = 0; c < 3; c++) begin
+      int taken;
+      if (!channels[c]) continue;
+      if (!axil_valid(channel_of[c], first)) begin
+        stn_tb_report::fail(-1, $sformatf("%s in the first cycle after reset %0d", names[c],
+                            reset_num), "1", $sformatf("0 at cycle %0d", axil_edges[first].cycle));
+        continue;
+      end
+      taken = axil_handshake(channel_of[c], first, axil_edges.size());
+      for (int i = first; taken >= 0 && i < taken; i++) begin
+        if (!axil_valid(channel_of[c], i)) begin
+          stn_tb_report::fail(-1, $sformatf("%s held from the first cycle after reset %0d",
+                              names[c], reset_num), "held until taken",
+                              $sformatf("dropped at cycle %0d", axil_edges[i].cycle));
+          break;
+        end
+      end
+      if (taken < 0) begin
+        stn_tb_report::fail(-1, $sformatf("%s of the first access after reset %0d taken",
+                            names[c], reset_num), "taken", "never");
+      end else begin
+        $display("RESET_AXIL reset %0d: %s from cycle %0d taken at cycle %0d", reset_num,
+                 names[c], axil_edges[first].cycle, axil_edges[taken].cycle);
+      end
+    end
+  endfunction
+
+  // The four resets of reset_axil against the port samples. Every READY and every VALID of
+  // the block must be low at each edge that samples reset asserted.
+  function void check_axil_reset_cycles();
+    int starts[$];
+    int ends[$];
+    int handshake;
+    foreach (axil_edges[i]) begin
+      axil_edge_t e = axil_edges[i];
+      if (!e.rst_n && (i == 0 || axil_edges[i - 1].rst_n)) starts.push_back(i);
+      if (e.rst_n && i > 0 && !axil_edges[i - 1].rst_n) ends.push_back(i);
+      if (!e.rst_n && (e.awready || e.wready || e.arready || e.bvalid || e.rvalid)) begin
+        stn_tb_report::fail(-1, $sformatf("AXI4-Lite outputs at cycle %0d in reset", e.cycle),
+                            "AWREADY, WREADY, ARREADY, BVALID and RVALID low",
+                            $sformatf("%0b%0b%0b%0b%0b", e.awready, e.wready, e.arready, e.bvalid,
+                                      e.rvalid));
+      end
+    end
+    if (starts.size() != 4 || ends.size() != 4 || starts[0] == 0) begin
+      stn_tb_report::fail(-1, "test precondition: resets seen at the host port", "4 after idle",
+                          $sformatf("%0d started, %0d ended", starts.size(), ends.size()));
+      return;
+    end
+
+    // Reset alone, then a write and a read in the first cycle
+    if (axil_edges[starts[0] - 1].awvalid || axil_edges[starts[0] - 1].wvalid
+        || axil_edges[starts[0] - 1].arvalid) begin
+      stn_tb_report::fail(-1, "test precondition: no access at the first reset", "idle",
+                          "an access presented");
+    end
+    check_first_access(1, ends[0], 3'b111);
+
+    // AW taken, W not, before the second reset, and W alone in the first cycle after it
+    handshake = axil_last_handshake(AXIL_AW, ends[0], starts[1]);
+    if (handshake < 0 || axil_handshake(AXIL_W, handshake + 1, starts[1]) >= 0
+        || axil_edges[handshake].wvalid) begin
+      stn_tb_report::fail(-1, "test precondition: AW taken without its W before reset 2",
+                          "AW alone", handshake < 0 ? "no AW" : "W taken as well");
+    end
+    check_first_access(2, ends[1], 3'b010);
+    if (axil_edges[ends[1]].awvalid) begin
+      stn_tb_report::fail(-1, "test precondition: AWVALID in the first cycle after reset 2", "0",
+                          "1");
+    end
+
+    // AR taken and its data still owed when the third reset comes, AR again at once after
+    handshake = axil_last_handshake(AXIL_AR, ends[1], starts[2]);
+    if (handshake < 0 || axil_handshake(AXIL_R, handshake, starts[2]) >= 0) begin
+      stn_tb_report::fail(-1, "test precondition: read waiting for its data at reset 3",
+                          "AR taken, no R", handshake < 0 ? "no AR" : "R taken");
+    end
+    check_first_access(3, ends[2], 3'b100);
+
+    // Write and read first presented at the edge that first samples the fourth reset
+    if (axil_edges[starts[3] - 1].awvalid || axil_edges[starts[3] - 1].wvalid
+        || axil_edges[starts[3] - 1].arvalid) begin
+      stn_tb_report::fail(-1, $sformatf("write and read before reset 4 (cycle %0d)",
+                          axil_edges[starts[3] - 1].cycle), "not presented", "presented");
+    end
+    if (!(axil_edges[starts[3]].awvalid && axil_edges[starts[3]].wvalid
+          && axil_edges[starts[3]].arvalid)) begin
+      stn_tb_report::fail(-1, $sformatf("AW, W and AR at the first edge of reset 4 (cycle %0d)",
+                          axil_edges[starts[3]].cycle), "presented", "not all");
+    end
+    check_first_access(4, ends[3], 3'b111);
+    $display("RESET_AXIL resets at cycles %0d, %0d, %0d and %0d", axil_edges[starts[0]].cycle,
+             axil_edges[starts[1]].cycle, axil_edges[starts[2]].cycle,
+             axil_edges[starts[3]].cycle);
+  endfunction
+
   task reset_axil();
     int        resp;
     bit [31:0] data;
     stn_tb_job list[$];
+
+    fork
+      record_axil_edges();
+    join_none
+    axil_recording = 1'b1;
 
     // Reset alone, then an access in the first cycle
     env.reset_dut(env.range(1, 3));
@@ -303,17 +492,20 @@ class stn_tb_tests;
     env.host.read_expect(REG_PERM_BASE + 12'(4 * 7), 1, 32'h1F, "PERM[7] after reset between AW and W");
     if (env.vif.irq) stn_tb_report::fail(-1, "o_irq", "0", "1");
 
-    // Reset while a read waits for its data, then a read in the first cycle
-    fork
-      env.host.read(REG_ID, data, resp);
-      begin
-        env.cycles(1);
-        env.reset_dut(2);
-      end
-    join
+    // Reset while a read waits for its data, then a read in the first cycle. RREADY is held
+    // low so the data cannot be taken before the reset.
     begin
       int saved_delay = env.host.max_delay;
       env.host.max_delay = 0;
+      env.host.hold_rready = 1'b1;
+      fork
+        env.host.read(REG_ID, data, resp);
+        begin
+          env.cycles(1);
+          env.reset_dut(2);
+        end
+      join
+      env.host.hold_rready = 1'b0;
       env.host.read_expect(REG_VERSION, BLOCK_VERSION, '1, "VERSION after reset during a read");
       env.host.max_delay = saved_delay;
     end
@@ -338,6 +530,8 @@ class stn_tb_tests;
       env.host.max_delay = saved_delay;
     end
     first_cycle_access(REG_CQ_CI, 32'h0, REG_IRQ_ENABLE, 32'h0, "accesses presented in reset");
+    axil_recording = 1'b0;
+    check_axil_reset_cycles();
 
     for (int i = 0; i < jobs; i++) list.push_back(valid_job(env.gen.pick_k(5)));
     submit_all(list);
@@ -953,6 +1147,160 @@ class stn_tb_tests;
     return j;
   endfunction
 
+  // A noiseless block whose parity-2 values are those of the block with the bits at
+  // decoder-2 stages j and j + 7 flipped. That weight-2 input ends in the trellis after seven
+  // stages, because the feedback is 1 + D^2 + D^3, so parity 2 differs in a few places only.
+  // Decoder 1 and the systematic values still back the block, so at those two bits the
+  // last half-iteration sees Ls + La = 158, cut to 88. The differing parity values of
+  // decoder 2 then outweigh the cut sum and decide both bits, which they could not do
+  // against 158. The expected bits come from the model as for every job.
+  function stn_tb_job limit_job(int k, dec_mode_e mode);
+    stn_tb_job j = strong_job(k, mode, 1'b0);
+    int        d0[];
+    int        d1[];
+    int        d2[];
+    int        flip0[];
+    int        flip1[];
+    int        flip2[];
+    bit        flipped[];
+    bit        once[];
+    bit        e_bits[];
+    int        stage = env.range(0, k - 20);
+    int        n = stn_tb_jobgen::non_null(k, 0, int'(j.d.ncb), j.perm);
+    j.d.esd_en = 1'b0;
+    flipped = j.info;
+    flipped[stn_qpp_table::pi(k, int'(j.d.f1), int'(j.d.f2), stage)] ^= 1'b1;
+    flipped[stn_qpp_table::pi(k, int'(j.d.f1), int'(j.d.f2), stage + 7)] ^= 1'b1;
+    stn_channel::encode(k, 0, int'(j.d.f1), int'(j.d.f2), j.info, d0, d1, d2);
+    stn_channel::encode(k, 0, int'(j.d.f1), int'(j.d.f2), flipped, flip0, flip1, flip2);
+
+    // Parity 2 and the decoder-2 tail of the flipped block
+    for (int i = 0; i < k; i++) d2[i] = flip2[i];
+    for (int i = k + 2; i < k + 4; i++) begin
+      d0[i] = flip0[i];
+      d1[i] = flip1[i];
+      d2[i] = flip2[i];
+    end
+    stn_channel::rate_match(k, 0, int'(j.d.e) < n ? int'(j.d.e) : n, int'(j.d.ncb), int'(j.d.rv),
+                            j.perm, d0, d1, d2, once);
+    e_bits = new[int'(j.d.e)];
+    foreach (e_bits[i]) e_bits[i] = once[i%n];
+    env.gen.noiseless(e_bits, j.seed, j.llr);
+    j.check_info = 1'b0;
+    j.what = $sformatf("noiseless, parity 2 of the block with decoder-2 stages %0d and %0d flipped",
+                       stage, stage + 7);
+    env.prepare_sent(j);
+    return j;
+  endfunction
+
+  // METRIC SPREAD AT THE LIMIT
+  // The last half-iteration of the model is run again on its own inputs through the forward
+  // recursion of the decoder note, in exact integers, once with Ls + La limited to 88 and
+  // once without. The spread is the largest difference between the two candidates of one
+  // add-compare-select, which the modular comparison must resolve. With the limit it is at
+  // most 3 (88 + 31) = 357. Returns the spread without the limit and counts the stages
+  // whose decoded bit goes against an Ls + La beyond the limit.
+  function int limit_spread(stn_tb_job j, output int spread_limited, output int against);
+    int               k = int'(j.d.k);
+    int               d0[];
+    int               d1[];
+    int               d2[];
+    byte              none[];
+    byte              soft_buffer[];
+    bit               hard[];
+    stop_reason_e     stop;
+    crc_result_e      crc;
+    int               half;
+    stn_decode_trace  trace = new();
+    stn_half_record   last;
+    stn_half_record   previous;
+    int               spread[2] = '{0, 0};
+    int               alpha[2][8];
+    int               next_state[8][2];
+    int               parity[8][2];
+    bit               max_log = j.d.mode == MODE_MAX_LOG;
+    trace.detail = 1'b1;
+    against = 0;
+    stn_rm_model::recover(k, int'(j.d.f), int'(j.d.e), int'(j.d.ncb), int'(j.d.rv), j.perm, j.llr,
+                          none, d0, d1, d2, soft_buffer);
+    stn_turbo_model::decode(j.d, d0, d1, d2, hard, stop, crc, half, trace);
+    if (trace.half.size() < 2) begin
+      spread_limited = 0;
+      return 0;
+    end
+    last = trace.half[trace.half.size() - 1];
+    previous = trace.half[trace.half.size() - 2];
+
+    // Trellis of the decoder note
+    for (int s = 0; s < 8; s++) begin
+      for (int u = 0; u < 2; u++) begin
+        int a = u ^ ((s >> 1) & 1) ^ (s & 1);
+        next_state[s][u] = 4 * a + (s >> 1);
+        parity[s][u] = a ^ ((s >> 2) & 1) ^ (s & 1);
+      end
+    end
+    for (int v = 0; v < 2; v++) for (int s = 0; s < 8; s++) alpha[v][s] = (s == 0) ? 0 : FLOOR;
+
+    for (int stage = 0; stage < k; stage++) begin
+      int position = last.dec == 0 ? stage
+                     : stn_qpp_table::pi(k, int'(j.d.f1), int'(j.d.f2), stage);
+      int ls = d0[position];
+      int lp = last.dec == 0 ? d1[stage] : d2[stage];
+      int la = previous.ext[position];
+      if ((ls + la > LIMIT && last.hard[position])
+          || (ls + la < -LIMIT && !last.hard[position])) begin
+        against++;
+      end
+      for (int v = 0; v < 2; v++) begin
+        int g = v == 0 ? ((ls + la > LIMIT) ? LIMIT : (ls + la < -LIMIT)
+                          ? -LIMIT : ls + la) : ls + la;
+        int c[8];
+        int best;
+        for (int s = 0; s < 8; s++) c[s] = -100000;
+        for (int s = 0; s < 8; s++) begin
+          for (int u = 0; u < 2; u++) begin
+            int sn = next_state[s][u];
+            int candidate = alpha[v][s] + (u == 0 ? g : 0) + (parity[s][u] == 0 ? lp : 0);
+            if (c[sn] == -100000) begin
+              c[sn] = candidate;
+            end else begin
+              int d = c[sn] - candidate;
+              int magnitude = d < 0 ? -d : d;
+              if (magnitude > spread[v]) spread[v] = magnitude;
+              c[sn] = (d >= 0 ? c[sn] : candidate) + (max_log ? 0 : stn_siso_model::correction(d));
+            end
+          end
+        end
+        best = c[0];
+        for (int s = 1; s < 8; s++) if (c[s] > best) best = c[s];
+        for (int s = 0; s < 8; s++) alpha[v][s] = c[s] - best;
+      end
+    end
+    spread_limited = spread[0];
+    return spread[1];
+  endfunction
+
+  // The spread the limit guards: without it the same inputs would exceed 357
+  function void check_limit_spread(stn_tb_job j, bit required);
+    int spread_limited;
+    int against;
+    int spread_free = limit_spread(j, spread_limited, against);
+    $display("STRONG job %0d: spread %0d at the limit, %0d without it, %0d bits against Ls + La beyond it",
+             j.num, spread_limited, spread_free, against);
+    if (spread_free > 3 * (LIMIT + CHANNEL_LIMIT)) stn_tb_cover::hit("strong_limit_spread");
+    if (against > 0) stn_tb_cover::hit("strong_limit_decides");
+    if (!required) return;
+    if (spread_free <= 3 * (LIMIT + CHANNEL_LIMIT)) begin
+      stn_tb_report::fail(j.num, "test precondition: spread without the limit in the last half-iteration",
+                          $sformatf("above %0d", 3 * (LIMIT + CHANNEL_LIMIT)),
+                          $sformatf("%0d", spread_free));
+    end
+    if (against == 0) begin
+      stn_tb_report::fail(j.num, "test precondition: decoded bit against Ls + La beyond the limit",
+                          "at least one", "none");
+    end
+  endfunction
+
   task strong_channel();
     int        sizes[3] = '{40, 1056, 6144};
     stn_tb_job list[$];
@@ -961,12 +1309,15 @@ class stn_tb_tests;
         for (int zero = 0; zero < 2; zero++) begin
           list.push_back(strong_job(sizes[s], m == 0 ? MODE_LOG_MAP : MODE_MAX_LOG, zero == 1));
         end
+        list.push_back(limit_job(sizes[s], m == 0 ? MODE_LOG_MAP : MODE_MAX_LOG));
+        check_limit_spread(list[list.size() - 1], 1'b1);
       end
     end
     for (int i = 0; i < jobs; i++) begin
       list.push_back(strong_job(env.gen.pick_k(5), env.gen.chance(50) ? MODE_MAX_LOG : MODE_LOG_MAP,
                                 env.gen.chance(20)));
     end
+    foreach (list[i]) if (list[i].check_info) check_limit_spread(list[i], 1'b0);
     list.shuffle();
     submit_all(list);
     finish_jobs(2000000);
