@@ -229,7 +229,20 @@ test                         finding checks
                                      stopping off, eight iterations so the
                                      a-priori values saturate, plus random K:
                                      the model and the decoded bytes against the
-                                     transmitted bits
+                                     transmitted bits. At each of the three sizes
+                                     and in both modes, one more block carries
+                                     the parity-2 values of the block with the
+                                     bits at decoder-2 stages j and j + 7
+                                     flipped, so that in the last half-iteration
+                                     Ls + La reaches 158 at those bits and the
+                                     limit of 88 lets parity 2 decide them
+                                     (expected from the model only).
+                                     Preconditions on each such block: the last
+                                     half-iteration's inputs, run through the
+                                     test's own forward recursion, would put two
+                                     compared candidates more than 357 apart
+                                     without the limit, and some decoded bit goes
+                                     against an Ls + La beyond it
 ``crc_both_buffers``         DR1     back-to-back jobs that stop by CRC on odd
                                      and on even half-iterations, K = 6,144
                                      followed by K = 40, with heavy write
@@ -252,10 +265,20 @@ test                         finding checks
 ``reset_axil``               ---     reset alone with an access in the first
                                      cycle after, reset between AW and W (the
                                      stale address must not complete with later
-                                     data), reset while a read waits, reset in
-                                     the cycle a write and a read are first
-                                     presented (neither may be taken) with an
-                                     access in the first cycle after, then jobs
+                                     data), reset while a read waits (RREADY
+                                     held low), reset in the cycle a write and a
+                                     read are first presented (neither may be
+                                     taken) with an access in the first cycle
+                                     after, then jobs. Every edge of the four
+                                     resets is judged at the port: no READY and
+                                     no B or R VALID of the block in reset, AW
+                                     taken without W before the second reset, AR
+                                     taken and R not before the third, AW, W and
+                                     AR low at the edge before the fourth and
+                                     high at its first edge, and each access of
+                                     the first cycle after a reset valid at the
+                                     first edge that samples the reset released
+                                     and held there until taken
 ``reset_axi``                ---     reset with at least two read bursts open,
                                      reset with a write burst part-way through
                                      its data (slow WREADY), and reset under
@@ -430,8 +453,14 @@ test                         finding checks
                                      with ARREADY always high and a read latency
                                      of 150 to 450 cycles, so the LLR,
                                      soft-buffer and encoder reads are open at
-                                     once: eight read bursts must be open at
-                                     some point, never more
+                                     once. Read bursts are counted at the port
+                                     from the AR to the RLAST handshake: eight
+                                     must be open at some point and never more
+                                     than the interface note's eight.
+                                     Preconditions: 32 edges in a row with eight
+                                     open, ARREADY high and no R beat, so the
+                                     block holds its next read back itself, and
+                                     an edge with bursts of IDs 0, 1 and 4 open
 ``reset_sb_write``           ---     reset while soft-buffer write bursts are
                                      open (slow B channel) in a first
                                      transmission, a combining job and a job of
@@ -521,11 +550,15 @@ test                         finding checks
                                      read bursts open, in two fill orders. The
                                      cycle in which the request falls due is taken
                                      from a copy of the job on a free channel,
-                                     whose CYCLES is checked exactly as well. In
-                                     every case run the freed channel went to the
-                                     waiting job before any other stream, so a
-                                     round-robin grant of another stream ahead of
-                                     it is not covered
+                                     whose CYCLES is checked exactly as well.
+                                     Two more encode jobs wait behind a
+                                     combining load held on the channel, with
+                                     ARREADY back 1 and 20 cycles after their
+                                     input read fell due. Precondition: a burst
+                                     of the load's other stream first shown on
+                                     ARVALID after the input read fell due and
+                                     taken before the encode job's first ARVALID,
+                                     which the round-robin grants ahead of it
 ``reset_host``               ---     resets against the AXI4-Lite port: a reset
                                      alone held 12 to 20 cycles; the W of a
                                      write taken alone, then after the reset
@@ -906,8 +939,8 @@ test                 fault planted in the copy                      verdict run 
 ``enc_loop``         one bit of the transmitted block inverted in   fail    1 s
                      the check against it
 ``strong_channel``   the same                                       fail    16 s
-``strong_channel``   the model without the limit of 88 on the sum   pass    22 s
-                     of systematic and a-priori values
+``strong_channel``   the model without the limit of 88 on the sum   pass,   22 s
+                     of systematic and a-priori values              fixed
 ``k40``              a uniform vector in place of the boundary      fail    1 s
                      vector between segments at K = 40
 ``k40``              the extrinsic scale taken as 16 at K = 40      fail    1 s
@@ -952,12 +985,20 @@ These checks could not fail, and each is changed in this version:
   now holds the flags against the decided states the trace ends with, and
   the same fault fails the test (4 s).
 
+* ``strong_channel`` sent codewords only. Its noiseless blocks do reach the
+  largest spread the limit allows (two compared candidates 354 to 357 apart
+  in the test's own recursion, 502 without the limit), but at every bit
+  Ls + La and the extrinsic agree, so no decoded bit depended on the limit.
+  The six blocks with a flipped parity-2 pair are added for this, and the
+  test requires a decoded bit against an Ls + La beyond the limit in each.
+  With the limit taken out of the model, seeds 1 and 2 fail on the decoded
+  bytes of all six blocks, and on their CRC results where they have a CRC
+  (29 s each).
+
 The changed tests pass unplanted on seeds 1 and 2 (``random`` on its five
-seeds), each run on a scratch build of the changed classes. One check stands
-as it was. ``strong_channel`` decodes the transmitted bits with or without
-the limit of 88 (DR12), so on seed 1 its jobs never reach the metric spread
-that the limit guards against. The check of that limit is the saturated-input
-cases of ``make test-siso``.
+seeds), each run on a scratch build of the changed classes. In the verdict
+column, "pass, fixed" marks a fault that passed before its test was changed
+and fails it now.
 
 The ``err_*`` tests take the error rules of the interface note (sections
 "Completion", "Interrupt and halt", "Encode jobs" and "Where requests meet")
@@ -1112,121 +1153,130 @@ CPU seconds of the run that gave the result, and for a fixed fault the run
 with the fix (``dv/tb/run_list.sh`` plusargs, one to four runs at a time on
 a machine running other builds, wall times 2 to 245 seconds).
 
-====================== ========================================== ========= ========
-test                   fault planted in the copy                  result    run time
-====================== ========================================== ========= ========
-``reset_queue_full``   the reset task of the environment returns  passed,   6 s
-                       one cycle later, so the first access after fixed
-                       every reset comes in the second cycle
-``reset_axil``         the same                                   passed,   4 s
-                                                                  fixed
-``reset_axi``          the same                                   passed,   5 s
-                                                                  fixed
-``reset_sb_write``     the same                                   passed,   6 s
-                                                                  fixed
-``esd_after_reset``    the same                                   passed,   5 s
-                                                                  fixed
-``spec_reset_halted``  the same                                   passed,   2 s
-                                                                  fixed
-``reset_host``         the same                                   passed,   5 s
-                                                                  fixed
-``reset_random``       the same                                   passed,   17 s
-                                                                  fixed
-``reset_phases``       the same, on seed 2, because seed 1 stops  passed,   25 s
-                       at an assertion of the block (below)       fixed
-``spec_same_cycle``    a read with no delay presented one cycle   passed,   5 s
-                       after the write beside it                  fixed
-``spec_irq_race``      the same                                   passed,   4 s
-                                                                  fixed
-``ring_rules``         the same                                   passed,   9 s
-                                                                  fixed
-``reset_host``         the W of the W-alone case never presented  passed,   6 s
-                                                                  fixed
-``reset_sb_write``     the third job loads in one walk            passed,   9 s
-                                                                  fixed
-``reset_phases``       the decode reset placed 20 cycles after    passed,   11 s
-                       the RING_PI write, before any LLR read     fixed
-``reset_axi``          the wait for two read bursts open stops    passed,   5 s
-                       at one                                     not shown
-``reset_axi``          the wait for two read bursts open ends     passed,   6 s
-                       once the count has fallen back to one, so  fixed
-                       one is open at the first reset
-``reset_queue_full``   the reversed PERM table never written, so  passed,   7 s
-                       the reset has nothing to clear             fixed
-``reset_axil``         the reset assertion of the protocol        caught    5 s
-                       checker requires AWREADY high in reset
-``reset_axil``         the write and read meant for the first     passed,   7 s
-                       reset cycle presented one cycle earlier    open
-``reset_host``         the same for the write and read held       caught    237 s
-                       through the reset, which then hang until
-                       the cycle watchdog
-``esd_conflict``       parity 2 from the same block, no bit       caught    2 s
-                       flipped
-``esd_k40``            every job at T = 200                       caught    1 s
-``esd_high_snr``       the model accepts a candidate at local     caught    4 s
-                       stage 1
-``esd_crc_fail``       the descriptor checks the block's own      caught    1 s
-                       CRC24A
-``esd_crc_fail``       start iteration 2 instead of 1             caught    1 s
-``esd_random``         no job with early state decision           passed,   3 s
-                                                                  fixed
-``esd_random``         ``DECIDED_RD`` expected one higher where   caught    4 s
-                       it is not zero, and the same in
-                       ``esd_back_to_back`` (4 s)
-``esd_after_reset``    the reset placed after the first LLR       passed,   5 s
-                       burst, in the load instead of the decode   fixed
-``esd_after_reset``    the job on power-up memory at T = 200,     passed,   4 s
-                       deciding nothing                           fixed
-``spec_slot_owner``    the slot one past the one CQ_CI has just   caught    8 s
-                       passed written as free
-``spec_perm_busy``     the model keeps the old table after PERM   caught    4 s
-                       is taken with completions posted
-``spec_dropped_zero``  the DROPPED bound given at the iteration   caught    4 s
-                       limit as well
-``spec_shared_output`` memory expected with the first writer's    caught    4 s
-                       bytes
-``spec_cycles``        CYCLES read by the host 250 higher         caught    4 s
-``spec_irq_race``      every completion taken as interrupting     caught    3 s
-``host_regmap``        PERM reset values taken one entry along    caught    4 s
-``host_axil_order``    the read of the last-half case one cycle   caught    1 s
-                       late
-``host_irq_clear``     the CQ_CI sweep stops two offsets short    caught    0.4 s
-                       of the posting
-``host_resume_race``   the halting arrival taken one cycle        caught    6 s
-                       earlier
-``host_ring``          RESULT expected with one more              caught    3 s
-                       half-iteration
-``halt_several``       HALT expected to name the latest halting   caught    4 s
-                       job
-``axi_err_llr``        RESUME written, and 300 cycles waited,     caught    6 s
-                       before the check of held accesses
-``axi_err_sbwr``       the model sets no halt after a             caught    230 s
-                       soft-buffer write error
-``param_errors``       CYCLES of a dispatch error expected as 1   caught    6 s
-``reads_open8``        reads answered in 2 to 6 cycles, and the   passed,   2 s
-                       same with ARREADY high in one cycle in     not shown
-                       ten (3 s)
-``reads_open8``        one first transmission in each round, a    caught    5 s
-                       single read stream
-====================== ========================================== ========= ========
+======================== ========================================== ========= ========
+test                     fault planted in the copy                  result    run time
+======================== ========================================== ========= ========
+``reset_queue_full``     the reset task of the environment returns  passed,   6 s
+                         one cycle later, so the first access after fixed
+                         every reset comes in the second cycle
+``reset_axil``           the same                                   passed,   4 s
+                                                                    fixed
+``reset_axi``            the same                                   passed,   5 s
+                                                                    fixed
+``reset_sb_write``       the same                                   passed,   6 s
+                                                                    fixed
+``esd_after_reset``      the same                                   passed,   5 s
+                                                                    fixed
+``spec_reset_halted``    the same                                   passed,   2 s
+                                                                    fixed
+``reset_host``           the same                                   passed,   5 s
+                                                                    fixed
+``reset_random``         the same                                   passed,   17 s
+                                                                    fixed
+``reset_phases``         the same, on seed 2, because seed 1 stops  passed,   25 s
+                         at an assertion of the block (below)       fixed
+``spec_same_cycle``      a read with no delay presented one cycle   passed,   5 s
+                         after the write beside it                  fixed
+``spec_irq_race``        the same                                   passed,   4 s
+                                                                    fixed
+``ring_rules``           the same                                   passed,   9 s
+                                                                    fixed
+``reset_host``           the W of the W-alone case never presented  passed,   6 s
+                                                                    fixed
+``reset_sb_write``       the third job loads in one walk            passed,   9 s
+                                                                    fixed
+``reset_phases``         the decode reset placed 20 cycles after    passed,   11 s
+                         the RING_PI write, before any LLR read     fixed
+``reset_axi``            the wait for two read bursts open stops    passed,   5 s
+                         at one                                     not shown
+``reset_axi``            the wait for two read bursts open ends     passed,   6 s
+                         once the count has fallen back to one, so  fixed
+                         one is open at the first reset
+``reset_queue_full``     the reversed PERM table never written, so  passed,   7 s
+                         the reset has nothing to clear             fixed
+``reset_axil``           the reset assertion of the protocol        caught    5 s
+                         checker requires AWREADY high in reset
+``reset_axil``           the write and read meant for the first     passed,   5 s
+                         reset cycle presented one cycle earlier    fixed
+``reset_host``           the same for the write and read held       caught    237 s
+                         through the reset, which then hang until
+                         the cycle watchdog
+``esd_conflict``         parity 2 from the same block, no bit       caught    2 s
+                         flipped
+``esd_k40``              every job at T = 200                       caught    1 s
+``esd_high_snr``         the model accepts a candidate at local     caught    4 s
+                         stage 1
+``esd_crc_fail``         the descriptor checks the block's own      caught    1 s
+                         CRC24A
+``esd_crc_fail``         start iteration 2 instead of 1             caught    1 s
+``esd_random``           no job with early state decision           passed,   3 s
+                                                                    fixed
+``esd_random``           ``DECIDED_RD`` expected one higher where   caught    4 s
+                         it is not zero, and the same in
+                         ``esd_back_to_back`` (4 s)
+``esd_after_reset``      the reset placed after the first LLR       passed,   5 s
+                         burst, in the load instead of the decode   fixed
+``esd_after_reset``      the job on power-up memory at T = 200,     passed,   4 s
+                         deciding nothing                           fixed
+``spec_slot_owner``      the slot one past the one CQ_CI has just   caught    8 s
+                         passed written as free
+``spec_perm_busy``       the model keeps the old table after PERM   caught    4 s
+                         is taken with completions posted
+``spec_dropped_zero``    the DROPPED bound given at the iteration   caught    4 s
+                         limit as well
+``spec_shared_output``   memory expected with the first writer's    caught    4 s
+                         bytes
+``spec_cycles``          CYCLES read by the host 250 higher         caught    4 s
+``spec_irq_race``        every completion taken as interrupting     caught    3 s
+``host_regmap``          PERM reset values taken one entry along    caught    4 s
+``host_axil_order``      the read of the last-half case one cycle   caught    1 s
+                         late
+``host_irq_clear``       the CQ_CI sweep stops two offsets short    caught    0.4 s
+                         of the posting
+``host_resume_race``     the halting arrival taken one cycle        caught    6 s
+                         earlier
+``host_ring``            RESULT expected with one more              caught    3 s
+                         half-iteration
+``halt_several``         HALT expected to name the latest halting   caught    4 s
+                         job
+``axi_err_llr``          RESUME written, and 300 cycles waited,     caught    6 s
+                         before the check of held accesses
+``axi_err_sbwr``         the model sets no halt after a             caught    230 s
+                         soft-buffer write error
+``param_errors``         CYCLES of a dispatch error expected as 1   caught    6 s
+``reads_open8``          reads answered in 2 to 6 cycles, and the   passed,   3 s
+                         same with ARREADY high in one cycle in     fixed
+                         ten (5 s)
+``reads_open8``          one first transmission in each round, a    caught    5 s
+                         single read stream
+``spec_cycles_ar_wait``  ARREADY back two cycles after RING_PI in   caught    13 s
+                         the rounds behind a held combining load,
+                         before the input read falls due
+======================== ========================================== ========= ========
 
 "Caught" means the test failed on the fault. "Fixed" means the fault passed
-with the fix off and fails with it on. "Open" means the fault still passes
-and its fix in ``stn_tb_tests.svh`` is not made yet. "Not shown" means the
-fault did not take the test off its case, so no weakness was shown either
-way: the wait for one read burst still had four open at the reset, and the
-fast memory still reached eight open reads, because the R channel then
-limits the reads.
+with the fix off and fails with it on. "Not shown" means the fault did not
+take the test off its case, so no weakness was shown either way: the wait
+for one read burst still had four open at the reset.
+
+The ``reads_open8`` faults first passed because the fast memory and the
+rare ARREADY still reached eight open reads, the first since the R channel
+then limits the reads and the second since eight requests fit in the
+latency. Eight open reads alone do not show that the block holds its next
+read back at its own limit. The two rows marked fixed were run on the test
+as it is now, and without the fix they are the runs above. The same test
+was also run on two scratch copies of the RTL package with the limit of
+outstanding reads set to 9 and to 7, which are design faults rather than
+test bugs. It failed on both, on nine bursts open at the port and on never
+reaching eight. The memory model and the protocol checker take that limit
+from the package, so only the test's own count, typed from the interface
+note, catches the first.
 
 The fixes are these:
 
 * Every test runs through ``stn_tb_host_tests``, which now watches the edge
   that first samples ``i_rst_n`` high after each reset and fails the test as
   a test precondition when none of AWVALID, WVALID and ARVALID is high there.
-  The third reset of ``reset_axil`` cuts a waiting read, and the read after
-  it goes out with the host's random delay. That reset is waived by number,
-  with its reason in the code, until the read is presented in the first
-  cycle.
 * ``same_cycle`` of ``stn_tb_spec_tests`` requires AW, W and AR at one edge.
 * ``reset_host`` requires the W of its W-alone case taken before the reset.
 * ``reset_sb_write`` requires the model to give its third job two walks or
@@ -1244,6 +1294,23 @@ The fixes are these:
 * ``esd_random`` requires some job with decided stages in the model's trace,
   as a test precondition. Its log gives the count (7 and 2 of 16 jobs on
   seeds 1 and 2).
+* ``reset_axil`` samples the host port at every edge of its four resets and
+  checks them against the reset rules of the interface note: no READY and no
+  B or R VALID while the reset is sampled, AW, W and AR of the fourth case
+  low at the edge before the reset and high at its first edge, and each
+  access of the first cycle after a reset valid at the first edge that
+  samples the reset released and held until taken. It also requires AW taken
+  without W before the second reset, and AR taken with R not taken before
+  the third, for which it holds RREADY low.
+* ``reads_open8`` counts read bursts at the port from the AR to the RLAST
+  handshake against the interface note's eight, where it took the limit from
+  the design package before. Both faults then fail on the precondition of 32
+  edges in a row with eight open, ARREADY high and no R beat (0 and 3 edges,
+  against 280 on the memory of the test).
+* ``spec_cycles_ar_wait`` adds two encode jobs behind a combining load that
+  is held on the read address channel when their input read falls due, and
+  requires a burst of the load's other stream granted ahead of them (see
+  its row above).
 * ``esd_after_reset`` draws its job on power-up memory again, up to eight
   times, until the model decides stages in it, and fails as a test
   precondition when none does. Its reset waits for the last LLR word of the
@@ -1258,13 +1325,19 @@ job counts of the regression list (``reset_axi`` 6 s on both seeds,
 and 5 s, ``esd_after_reset`` 5 and 3 s). ``ring_rules`` and
 ``esd_after_reset`` are in the regression list on seed 1 only.
 
+Unplanted, with the job counts of the regression list, ``reset_axil`` and
+``reads_open8`` pass on seed 1 (6 and 5 s), their only seed in the list, and
+``strong_channel`` passes on seeds 1 and 2 (32 s each).
+``spec_cycles_ar_wait`` meets all its preconditions on seeds 1 and 2, with
+one soft-buffer burst granted ahead of each encode job behind the held load,
+and fails on CYCLES alone, as listed in the known issues (12 s each). There
+CYCLES exceeds E - R by 3 and 22 cycles in the new rounds, again the cycles
+that the first ARVALID waited after the read fell due.
+
 These weaknesses are still open:
 
 * ``first_cycle_access`` counts ``reset_first_cycle_access`` without
   checking the cycle. The watch above checks it.
-* ``reset_axil`` does not check that its write and read are first
-  presented in the cycle the reset is asserted, so it passes when they come
-  a cycle earlier and may be taken before the reset.
 
 With the first access after every reset one cycle later, ``reset_phases``
 on seed 1 stopped at the block's own assertion ``a_beat_held`` of
@@ -1560,6 +1633,11 @@ cover point                                hit when
 ``qpp_random_pair``                        a valid (f1, f2) off the table
 ``transmitted_checked``                    decoded bytes checked against the sent
                                            block
+``strong_limit_spread``                    a last half-iteration whose inputs without
+                                           the limit of 88 would give two compared
+                                           candidates more than 357 apart
+``strong_limit_decides``                   a decoded bit against an Ls + La beyond
+                                           the limit of 88
 ``rv_sequence``,                           one block as four first transmissions, and
 ``same_block_pair``                        two jobs of one block back to back
 ``ring_full``                              16 jobs behind ``RING_PI``, one more
