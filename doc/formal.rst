@@ -509,12 +509,13 @@ formal-esd   prove_w20   the same at W = 20                           k-ind. 4  
 formal-esd   cover       a later pass next to an earlier decision,    cover 40   PASS
                          start-state cases
 formal-dma   outstanding at most eight reads outstanding              k-ind. 2   PASS
-formal-dma   reads16     read beats reach their own stream once and   k-ind. 2   PASS
-                         in order, errors end only their own stream,
+formal-dma   reads16     read beats reach their own command once and  BMC 10     PASS
+                         in order, errors end only their own command,
                          16-beat read buffers
-formal-dma   writes      write responses reach their own stream,      k-ind. 2   PASS
-                         errors end only their own stream
-formal-dma   cover       eight reads open, error endings              cover 20   PASS
+formal-dma   writes      write responses reach their own command,     BMC 11     PASS
+                         errors end only their own command
+formal-dma   cover       eight reads open from one stream, a second   cover 20   PASS
+                         command held, error endings
 formal-order base        all order, progress and reset assertions     BMC 42     PASS
                          from reset, with later resets free
 formal-order order       job order, reports, posting, halt, reset     k-ind. 6   PASS
@@ -532,9 +533,10 @@ formal-bugs  base        four deliberate test bugs on copies          BMC 42, 32
                                                                                  required
 ============ =========== ============================================ ========== ==========
 
-The read proof of ``stn_dma`` at the product buffer sizes (``reads`` of
-``make formal-dma-streams``) does not decide and runs outside ``make
-formal``.
+The stream properties of ``stn_dma`` with two commands per stream are
+checked to a bounded depth in ``make formal``. Their unbounded proofs
+(``make formal-dma-streams``) do not decide and run outside it (DMA note,
+section "Formal checks").
 
 Run times
 ~~~~~~~~~

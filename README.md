@@ -24,21 +24,34 @@ manager. Encode jobs share the ring and run beside the decoder.
 
 ## Release
 
-This is release 1.0, and the `VERSION` register reads 0x00010000. Every
-feature is built, and no data corruption or hang is known. All nine layout
-units (`stn_esd` is laid out inside `stn_siso`) pass `make pnr UNIT=<unit>`
-on the release RTL, with every net routed, no router violation, no negative
-setup or hold slack at the slow and fast corners, and no slew or capacitance
-violation (implementation note, section "Layout results"). `VERSION` is read
-only by `stn_csr`, whose layout ran with the release value. Since the layouts
-ran, the RTL has changed only in assertions and cover statements inside
-`ifndef SYNTHESIS` and in named constants that replace fixed literals.
-Every unit whose own logic text changed was proved equivalent to its
-laid-out RTL, and the units that see only the renamed package widths give
-the same netlist text (implementation note, section "RTL changes after the
-layouts"). The
-release misses the two energy targets and the iteration target, and the
-other open points are in the known issues.
+Release 1.0 is the last marked release, and the `VERSION` register reads
+0x00010000. Every feature is built, and no data corruption or hang is known.
+Since release 1.0 these units have changed:
+
+- `stn_dma` holds two commands per stream and takes the next one while the
+  bursts of the current one are in flight, and its LLR and soft-buffer read
+  streams have 128-beat buffers, so one stream alone keeps eight reads open.
+  `stn_ratedm` offers the second soft-buffer read and write command of a
+  walk as soon as the first is accepted.
+- `stn_sched` counts CYCLES from the cycle the job's first read burst is on
+  ARVALID, as the interface note defines it, and resets its result status,
+  buffer flag and sequencing fields.
+- `stn_csr` is split into `stn_csr`, `stn_csr_desc` and `stn_csr_axil`,
+  resets its read path, and no longer compares halting jobs, because at most
+  one job halts dispatch before `RESUME`.
+- `stn_stop_reader` resets its position and job fields.
+
+Release 1.0 had all nine layout units (`stn_esd` is laid out inside
+`stn_siso`) pass `make pnr UNIT=<unit>` with every net routed, no router
+violation, no negative setup or hold slack at the slow and fast corners, and
+no slew or capacitance violation (implementation note, section "Layout
+results"). Of the changed units, `stn_csr` passes `make pnr` on the current
+RTL. The layouts of `stn_dma`, `stn_sched`, `stn_stop` and `stn_ratedm` in
+the layout table are of the release 1.0 RTL, and the implementation note
+gives the state of their runs on the current RTL. The renamed read-port
+registers of `stn_llrmem` and `stn_qpp` were proved equivalent to their laid
+out RTL. The block misses the two energy targets and the iteration target,
+and the other open points are in the known issues.
 
 ## Features
 
@@ -71,7 +84,8 @@ other open points are in the known issues.
   with repetition.
 - Per-job SRAM access counters in every completion, counted from the RAM
   enables, and a test-mode input that opens every clock gate.
-- AXI4 manager with one ID per stream, eight reads outstanding and clean
+- AXI4 manager with one ID per stream, two commands held per stream, eight
+  reads outstanding (one stream alone can keep all eight open) and clean
   error endings with status.
 
 The specification is in `doc/`. The interface note gives the ports,
@@ -137,15 +151,15 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | K = 6,144, six iterations, stopping off, first LLR fetch to completion, back-to-back jobs | 22,645 to 23,580 cycles | at most 26,000 | `make latency` |
 | the same for back-to-back HARQ retransmissions (E = 18,444) | 22,620 to 24,432 cycles | at most 26,000 | `make latency` |
 | steady-state spacing of first transmissions | 19,919 cycles | | `make latency` |
-| K = 6,144, six iterations, stopping off, 24-bit CRC, first LLR request to posting at the ports, back-to-back first transmissions and retransmissions (E = 18,444, Ncb = 18,528), read and write latency of 8, 16, 32 and 64 cycles | 23,422 to 25,213, 23,436 to 25,221, 23,468 to 25,237 and 24,016 to 25,855 cycles | at most 26,000 | `make test-top` (`perf_latency`) |
-| the same at 96, 104 and 112 cycles, up to the 112 cycles that eight outstanding 16-beat reads hide | 24,848 to 25,594, 25,056 to 26,189 and 25,351 to 26,489 cycles (missed at 104 and 112) | at most 26,000 | `make test-top` (`perf_latency_edge`) |
-| the same at 128 cycles, beyond what the eight reads hide | 25,953 to 26,798 cycles | | `make test-top` (`perf_latency`) |
-| the same with random ready, valid and latency on every channel | 23,911 to 26,385 cycles (seed 1), 23,948 to 26,378 (seed 2) | | `make test-top` (`perf_backpressure`) |
-| first-transmission and retransmission loads at the ports at a latency of 64 cycles | 3,646 to 3,768 and 4,813 to 4,833 cycles | budgets of at most 3,200 and 4,800 | `make test-top` (`perf_latency`) |
+| K = 6,144, six iterations, stopping off, 24-bit CRC, first LLR request to posting at the ports, back-to-back first transmissions and retransmissions (E = 18,444, Ncb = 18,528), read and write latency of 8, 16, 32 and 64 cycles | 23,422 to 25,213, 23,436 to 25,221, 23,468 to 25,237 and 23,532 to 25,269 cycles | at most 26,000 | `make test-top` (`perf_latency`) |
+| the same at 96, 104 and 112 cycles, up to the 112 cycles that eight outstanding 16-beat reads hide | 23,596 to 25,301, 23,612 to 25,602 and 23,674 to 25,903 cycles | at most 26,000 | `make test-top` (`perf_latency_edge`) |
+| the same at 128 cycles, beyond what the eight reads hide | 23,874 to 26,505 cycles | | `make test-top` (`perf_latency`) |
+| the same with random ready, valid and latency on every channel | 23,852 to 26,393 cycles (seed 1), 23,899 to 26,386 (seed 2) | | `make test-top` (`perf_backpressure`) |
+| first-transmission and retransmission loads at the ports at a latency of 64 cycles | 3,125 to 3,217 and 4,779 to 4,821 cycles (missed by 17 and 21) | budgets of at most 3,200 and 4,800 | `make test-top` (`perf_latency`) |
 | half-iteration at K = 6,144, start to start | 1,585 cycles (W + 49) | budget of at most W + 64 | `make test-sched` |
 | SISO first input to done at K = 6,144, early state decision on and off | 1,580 cycles (W + 44) | | `make test-siso` |
 | first-transmission load at K = 6,144 (E = 18,444) | 3,146 cycles | budget of at most 3,200 | `make test-ratedm` |
-| HARQ retransmission load at K = 6,144 (E = 18,444, Ncb = 18,528) | 4,684 to 4,708 cycles | budget of at most 4,800 | `make test-ratedm` |
+| HARQ retransmission load at K = 6,144 (E = 18,444, Ncb = 18,528) | 4,684 to 4,709 cycles | budget of at most 4,800 | `make test-ratedm` |
 | encode job at K = 6,144, E = 18,444, first fetch to completion | 8,057 to 8,063 cycles | at most 26,000 (interface note) | `make latency-enc` |
 | fixed-point log-MAP against floating-point log-MAP at 10% FER, K = 6,144, rate 1/3, six iterations | 0.172 dB | at most 0.2 dB | `make accuracy` |
 | the same with early state decision at T = 80, S = 4 | 0.172 dB | at most 0.2 dB | `make accuracy` |
@@ -164,13 +178,13 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | worst setup slack of the block at the slow corner, before layout | 4.24 ns | at least 0 | `make timing` |
 | synthesized block: cells, flip-flops, SRAM macros, area | 372,474, 71,292, 96, 10.6 mm² | | `make synth` |
 | `stn_enc` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 3.056 and 5.275 ns, 0.109 and 0.046 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_enc` |
-| `stn_sched` layout on the final RTL, the same figures | 3.300 and 5.077 ns, 0.426 and 0.183 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_sched` |
+| `stn_sched` layout on the release 1.0 RTL, the same figures | 3.300 and 5.077 ns, 0.426 and 0.183 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_sched` |
 | `stn_llrmem` layout on the final RTL, the same figures | 1.300 and 4.197 ns, 0.275 and 0.133 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_llrmem` |
-| `stn_stop` layout on the final RTL, the same figures | 1.967 and 4.518 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_stop` |
+| `stn_stop` layout on the release 1.0 RTL, the same figures | 1.967 and 4.518 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_stop` |
 | `stn_qpp` layout on the final RTL, the same figures | 2.533 and 7.729 ns, 0.423 and 0.164 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_qpp` |
-| `stn_dma` layout on the final RTL, the same figures | 1.388 and 4.268 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_dma` |
-| `stn_ratedm` layout on the final RTL, the same figures | 2.337 and 5.034 ns, 0.455 and 0.187 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_ratedm` |
-| `stn_csr` layout on the release RTL, the same figures | 4.367 and 5.490 ns, 0.457 and 0.195 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_csr` |
+| `stn_dma` layout on the release 1.0 RTL, the same figures | 1.388 and 4.268 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_dma` |
+| `stn_ratedm` layout on the release 1.0 RTL, the same figures | 2.337 and 5.034 ns, 0.455 and 0.187 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_ratedm` |
+| `stn_csr` layout on the current RTL, the same figures | 3.779 and 5.252 ns, 0.465 and 0.194 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_csr` |
 | `stn_siso` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 4.412 and 8.552 ns, 0.312 and 0.145 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_siso` |
 | `stn_siso` add-compare-select loops after routing, forward and backward | 6.924 and 6.089 ns | at least 0 | `make pnr UNIT=stn_siso` |
 | port paths of every unit after the flow's synthesis, worst slack of any path between a port and a register | 5.42 ns (`stn_qpp`, input to register) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
@@ -224,15 +238,16 @@ the accuracy note, and the mutant table in the mutant note.
 - The early-state-decision proof (`make formal-esd`) covers one engine at
   W = 10 and 20 by k-induction. Other W rest on simulation, and its
   induction lemmas are formal-only.
-- `make formal-dma` proves the DMA stream properties by k-induction, the
-  write streams at the product buffer sizes and the read streams, with the
-  beat order, at 16-beat buffers (DMA note, section "Formal checks"). The read proof at the
-  product sizes (64, 64 and 16 beats) does not decide in 7.5 minutes and runs
-  outside CI (`make formal-dma-streams`). There the read properties,
-  including the stall at eight outstanding reads in normal operation, are
-  checked in simulation only. The watched read beat is proved on one of the
-  64 data bits, on the argument that the DMA moves every bit with the same
-  enables.
+- `make formal-dma` proves the bound of eight outstanding reads by
+  k-induction, but checks the stream properties of the two-command streams
+  (nothing lost, duplicated or reordered within a command, errors ending only
+  their own command) only to a depth of 10 steps for the reads and 11 for
+  the writes, and the reads at 16-beat buffers. Their unbounded proofs (`make
+  formal-dma-streams`) do not decide and run outside CI (DMA note, section
+  "Formal checks"). Beyond those depths and at the product sizes the stream
+  properties are checked in simulation only. The watched read beat is proved
+  on one of the 64 data bits, on the argument that the DMA moves every bit
+  with the same enables.
 - `make formal-qpp` is a bounded proof at K = 40 to 64 only. The backward
   window jumps used above K = 128, the first decoder, the wrap after the last
   stage and the one-lane encoder form rest on `make test-qpp` and the
@@ -325,31 +340,19 @@ the accuracy note, and the mutant table in the mutant note.
   on a proof.
 - The HARQ load budget of 4,800 cycles has about 2% slack, measured with a
   one-cycle memory model.
-- `perf_latency_edge` fails. On a memory with a read and write latency of
-  104 or 112 cycles, which eight outstanding 16-beat reads can hide at 8
-  bytes per cycle (8 x 16 >= L + 16), back-to-back K = 6,144
-  retransmissions with a 24-bit CRC take up to 26,189 and 26,489 cycles
-  against the target of 26,000. Their load grows by 610 to 1,010 cycles over
-  the load at 8 cycles, so the LLR and soft-buffer streams together fall
-  below one beat a cycle. A first transmission never has more than five
-  read bursts open, so its LLR stream alone does not hide even 64 cycles.
-  The target holds up to 96 cycles (25,594), with 145 cycles to spare at 64,
-  and both loads exceed their budgets of 3,200 and 4,800 cycles from 64
-  cycles on (test plan, section "Throughput with a slow memory").
+- At a read and write latency of 64 cycles the first-transmission and
+  retransmission loads at the ports take up to 3,217 and 4,821 cycles
+  against their budgets of 3,200 and 4,800 (`perf_latency`). Each load still
+  waits for its first read and its last write response, which nothing inside
+  one load can hide. The K = 6,144 target of 26,000 cycles holds up to a
+  latency of 112 cycles (25,903 in `perf_latency_edge`), and at 128 cycles,
+  beyond what eight 16-beat reads can hide, it takes up to 26,505.
 - The retransmission figure of `make latency` (up to 24,432 cycles) is for
   jobs without a CRC, which its seed draws for the HARQ chain. With a 24-bit
   CRC, back-to-back retransmissions of the same shape take 25,213 cycles on a
   memory with a read and write latency of 8 cycles (`perf_latency`).
 - The DROPPED access counter depends on when the CRC verdict arrives, so the
   scoreboard checks it against a bound only.
-- Each DMA stream takes its next command only after the last beat or write
-  response of the one before, and a walk's soft-buffer read and write are
-  split at the wrap into two commands, so every HARQ walk waits for one read
-  latency and one write-response latency that nothing hides. The LLR stream
-  issues a burst only into free room of its 64-beat buffer, so a first
-  transmission never has the eight reads outstanding. Both add to the loads
-  at the ports, which exceed their budgets at a latency of 64 cycles, and to
-  the `perf_latency_edge` miss.
 - A few registers of `stn_esd` and `stn_siso` that steer a job are loaded
   when the job or its word is taken and have no reset: the gained flag and
   capture flag of the decided-state words in `stn_esd`, and the
@@ -367,10 +370,12 @@ the accuracy note, and the mutant table in the mutant note.
   from a report to the rise of `o_irq` as a constant, and no assertion ties
   the two, so a change of that delay in `stn_csr` shows only in
   `spec_cycles` and `spec_cycles_ar_wait`.
-- Checks that the planted-fault reads of the top-level tests (test plan,
-  sections on planted faults) left weak: `strong_channel` never reaches the
-  metric spread that the limit of 88 guards against (DR12 rests on `make
-  test-siso`), `spec_cycles_ar_wait` never saw a burst of another stream
-  granted ahead of the waiting job in the round-robin, `reads_open8` reached
-  eight open reads even with its planted faults, and `reset_axil` would
-  still pass if its write and read in reset came a cycle early.
+- `strong_channel` shows that the systematic limit of 88 decides bits
+  (decisions against an Ls + La beyond 88 that only the limit allows), but
+  no input found in its search, which was capped and not exhaustive, put two
+  compared candidates 512 apart even without the limit. DR12 therefore
+  rests on the derived bound and `make test-siso` rather than on a
+  wrapped comparison shown at the top level.
+- A two-deep command queue does not hide a read latency longer than one
+  command's bursts, so back-to-back commands shorter than the read latency
+  (the 16-beat encoder read) still leave the stream waiting.
