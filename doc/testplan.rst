@@ -115,12 +115,12 @@ and advances ``CQ_CI``.
 Halt and resume follow the interface note. When the consumer reads the first
 completion that the model marks as halting, it reads ``STATUS`` (halted bit
 set) and ``DISPATCH_IDX``, which fixes the jobs dispatched before the halt.
-Those jobs still run and may halt as well. Once all of them are in, the driver
-writes one ``RESUME``, after checking:
+Those jobs still run, and by the interface note none of them halts as well.
+Once all of them are in, the driver writes one ``RESUME``, after checking:
 
 * ``STATUS`` still halted, and ``DISPATCH_IDX`` and ``CQ_PI`` both at the value
   read at the halt,
-* ``HALT`` naming the earliest halting job in ring order,
+* ``HALT`` naming the halting job,
 * no completion and no recorded access of any job at or after that
   ``DISPATCH_IDX``.
 
@@ -308,7 +308,7 @@ test                         finding checks
                                      error, and a soft-buffer write error, a
                                      valid job and a parameter error, each with
                                      valid jobs behind. Every ``RESUME`` checks
-                                     ``HALT`` against the earliest halting job,
+                                     ``HALT`` against the halting job,
                                      and everything completes
 ``param_errors``             DR6     invalid (f1, f2) pairs at K = 40 (f1 = 3,
                                      f2 = 2 among them), 104, 1,008, 6,144 and

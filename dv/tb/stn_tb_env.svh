@@ -380,8 +380,8 @@ class stn_tb_env;
   endtask
 
   // HALT AND RESUME
-  // One RESUME serves every job that halted dispatch before it, once all jobs dispatched
-  // before the halt are in. HALT names the earliest halting job in ring order.
+  // One RESUME serves the job that halted dispatch, once all jobs dispatched before the halt
+  // are in. HALT names that job.
   task resume();
     stn_tb_job h;
     int        halted_jobs = 0;
