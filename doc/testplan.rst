@@ -441,7 +441,6 @@ test                         finding checks
 ``perf_latency_edge``        ---     the same at 96, 104 and 112 cycles, near
                                      the largest latency those reads hide,
                                      with the target judged at all three
-                                     (known issue)
 ``perf_backpressure``        ---     the same job set on the default memory
                                      model and host, with random READY, VALID
                                      and latency on every channel: every job
@@ -1516,47 +1515,42 @@ cycles from the first LLR request to the posting):
 L (cycles)  first            retransmissions  loads, first and target
             transmissions                     retransmission
 =========== ================ ================ ================ ======
-8           23,422 to 23,577 25,213           3,080 to 3,111,  26,000
-                                              4,667 to 4,691
-16          23,436 to 23,592 25,221           3,094 to 3,135,  26,000
-                                              4,683 to 4,703
-32          23,468 to 23,608 25,237           3,126 to 3,183,  26,000
-                                              4,715 to 4,749
-64          24,016 to 24,075 25,264 to 25,855 3,646 to 3,768,  26,000
-                                              4,813 to 4,833
-96          24,848 to 24,967 25,594           4,441 to 4,635,  26,000
-                                              5,024 to 5,117
-104         25,056 to 25,234 25,895 to 26,189 4,649 to 4,887,  26,000
-                                              5,282 to 5,362
-112         25,351 to 25,503 26,197 to 26,489 4,936 to 5,148,  26,000
-                                              5,556 to 5,676
-128         25,953 to 26,155 26,638 to 26,798 5,521 to 5,779,  none
-                                              6,213 to 6,351
-random      23,911 to 24,274 26,133 to 26,385 3,449 to 3,921,  none
-                                              5,846 to 5,902
+8           23,422 to 23,577 25,213           3,016 to 3,105,  26,000
+                                              4,667 to 4,728
+16          23,436 to 23,592 25,221           3,030 to 3,121,  26,000
+                                              4,680 to 4,690
+32          23,468 to 23,608 25,237           3,061 to 3,153,  26,000
+                                              4,715 to 4,783
+64          23,532 to 23,640 25,264 to 25,269 3,125 to 3,217,  26,000
+                                              4,779 to 4,821
+96          23,596 to 23,665 25,301           3,190 to 3,281,  26,000
+                                              4,888 to 4,937
+104         23,612 to 23,680 25,443 to 25,602 3,206 to 3,297,  26,000
+                                              5,096 to 5,150
+112         23,674 to 23,706 25,765 to 25,903 3,265 to 3,351,  26,000
+                                              5,352 to 5,425
+128         23,874 to 23,958 26,211 to 26,505 3,449 to 3,576,  none
+                                              5,681 to 5,979
+random      23,852 to 24,168 26,102 to 26,393 3,324 to 3,829,  none
+                                              5,850 to 5,912
 =========== ================ ================ ================ ======
 
 The last row is ``perf_backpressure``, seed 1, with random handshakes (seed
-2 gave 23,948 to 26,378). The target holds up to 96 cycles, with 145 cycles
-to spare at 64 and 406 at 96, and is missed at 104 and 112 cycles, which the
-eight outstanding reads could hide, so ``perf_latency_edge`` is a known
-issue. The worst job of a point is the first retransmission behind a first
-transmission, and the later ones come lower in steps of about 293 cycles.
-The postings of a steady run are 19,918 cycles apart at every latency up to
+2 gave 23,899 to 26,386). The target holds at every latency up to 112
+cycles, with 97 cycles to spare at 112, and every job at a fixed latency
+had eight read bursts open during its load. The worst job of a point is
+the first retransmission behind a first transmission. The postings of a steady run are 19,918 cycles apart at every latency up to
 112, so the memory does not set the pace, and the slower loads only lengthen
 each job.
 
-A first transmission never had more than five read bursts open, because
-its only read stream is the LLR stream and a burst is issued only when the
-stream has room for all its beats. At 64 cycles its load is 570 to 660
-cycles longer than at 8, so this stream alone does not hide a latency that
-eight outstanding bursts would. A retransmission reads the LLR and
-soft-buffer streams together and reaches eight bursts open. Its load grows
-by about 150 cycles from 8 to 64 cycles, close to the two latencies that
-nothing hides, but by 610 to 700 at 104 and 890 to 1,010 at 112, so the
-two streams together fall below one beat a cycle well before the bound of
-the arithmetic. Both loads exceed their budgets of 3,200 and 4,800 cycles
-from 64 cycles on (rate recovery note).
+The LLR stream of a first transmission keeps eight read bursts open by
+itself, because its buffer holds eight bursts, and its load grows by about
+110 cycles from 8 to 64 cycles, close to the latencies that nothing inside
+one load hides (its first read and its last write response). A
+retransmission grows by about 100 cycles over the same range and by 600 to
+700 at 112 cycles, where the LLR and soft-buffer streams together fall
+below one beat a cycle. Both loads exceed their budgets of 3,200 and 4,800
+cycles by 17 and 21 cycles at 64 cycles (rate recovery note).
 
 The 24-bit CRC costs the back-to-back jobs about 780 cycles each. At 8
 cycles the retransmissions take 25,213 cycles, against 24,432 in ``make
