@@ -428,8 +428,10 @@ with an ideal clock. Every unit was checked before its layout started.
      - 0
 
 Each row below is the output of ``syn/pnr_report.py`` at the end of ``make
-pnr UNIT=<unit>``, on the current RTL (``stn_csr`` with the one difference
-given in its paragraph). Slack is in ns, at 15.625 ns with the port delays
+pnr UNIT=<unit>``. The rows of ``stn_csr`` and ``stn_sched`` are on the
+current RTL. The rows of ``stn_dma``, ``stn_stop`` and ``stn_ratedm`` are on
+the RTL of release 1.0, which these units have changed since (section
+"Layouts after release 1.0"), and the other rows are on the current RTL. Slack is in ns, at 15.625 ns with the port delays
 of the constraint file, after routing with the extracted parasitics. Setup
 is the worst setup slack and hold the worst hold slack at each corner. The
 slew and capacitance columns count the pins over the library limits after
@@ -480,13 +482,13 @@ routing.
      - 29%
      - pass (see below)
    * - ``stn_csr``
-     - 4.367, 5.490
-     - 0.457, 0.195
+     - 3.779, 5.252
+     - 0.465, 0.194
      - 0, 0
      - 0, 0
-     - 34,663, 1
+     - 34,606, 1
      - 38%
-     - pass, fourth run (see below)
+     - pass, fifth run, current RTL (see below)
    * - ``stn_ratedm``
      - 2.337, 5.034
      - 0.455, 0.187
@@ -496,13 +498,13 @@ routing.
      - 30%
      - pass, third run, resumed from its global route (see below)
    * - ``stn_sched``
-     - 3.300, 5.077
-     - 0.426, 0.183
+     - 2.580, 4.825
+     - 0.397, 0.189
      - 0, 0
      - 0, 0
-     - 27,076, 0
+     - 27,364, 0
      - 39%
-     - pass
+     - pass, current RTL (see below)
    * - ``stn_qpp``
      - 2.533, 7.729
      - 0.423, 0.164
@@ -933,6 +935,44 @@ of the mutant table mutate (M33 in ``stn_esd`` and M36 in ``stn_enc``) keep
 their literals, so that the rows still find their old text. The remaining
 changes are comments and line wraps. The runs shared the machine with
 ``.ci/run``, and ``stn_enc`` takes its one-lane ``stn_qpp`` with it.
+
+Layouts after release 1.0
+-------------------------
+
+Since release 1.0, ``stn_dma``, ``stn_ratedm``, ``stn_sched``, ``stn_csr``
+and ``stn_stop`` have changed in their logic (README, section "Release"). The
+read-port registers of ``stn_llrmem`` and ``stn_qpp`` were only renamed, and
+we proved each unit equivalent to its earlier text with the Yosys flow of the
+section above, with the macros of ``stn_llrmem`` cut and its small RAMs
+mapped to flip-flops (7,255 of 7,255 cells in 11 s), and ``stn_qpp`` with
+four lanes and with one (2,880 and 1,115 cells).
+
+``stn_csr`` passes on the current RTL in its fifth run, 1 h 36 min with three
+threads from its own synthesis, with 3.779 and 5.252 ns of setup slack and
+0.465 and 0.194 ns of hold slack at the slow and fast corners. The hold
+repair after clock-tree synthesis inserted 722 buffers and the one after
+global routing 33. The global route had no overflow. The detailed router
+reached zero violations in 24 iterations (12,982, 2,543, 1,892, 35, then 9
+for sixteen iterations, 3, 3, 3, 0), and three rounds of antenna repair put
+328 diodes on 279 violations, 11 on 11 and 3 on 2, each cleared by the
+router.
+
+``stn_sched`` passes on the current RTL, 1 h 54 min with three threads from
+its own synthesis, with 2.580 and 4.825 ns of setup slack and 0.397 and
+0.189 ns of hold slack. The hold repair after clock-tree synthesis inserted
+638 buffers. The global route had no overflow, and its antenna repair
+inserted 116 jumpers and 18 diodes (113 violations, then 9, 2 and none). The
+detailed router reached zero violations in 25 iterations (18,497, 8,750,
+8,276, 937, 113, then 37 or 38 for fifteen iterations, 2, 2, 2, 0), and one
+round of antenna repair put 23 diodes on 11 violations, which the router
+cleared.
+
+The runs of ``stn_stop`` (started with two threads) and ``stn_dma`` (three
+threads) on the current RTL had not finished when these notes were written.
+``stn_stop`` had finished its global route without overflow and reached zero
+violations in the detailed router (38,916, 11,140, 9,061, 249, 14, then 8
+for sixteen iterations, 0). ``stn_dma`` was in the detailed router.
+``stn_ratedm`` has not been laid out on the current RTL.
 
 Netlist tests
 -------------
