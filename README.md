@@ -45,10 +45,11 @@ Release 1.0 had all nine layout units (`stn_esd` is laid out inside
 `stn_siso`) pass `make pnr UNIT=<unit>` with every net routed, no router
 violation, no negative setup or hold slack at the slow and fast corners, and
 no slew or capacitance violation (implementation note, section "Layout
-results"). Of the changed units, `stn_csr` passes `make pnr` on the current
-RTL. The layouts of `stn_dma`, `stn_sched`, `stn_stop` and `stn_ratedm` in
-the layout table are of the release 1.0 RTL, and the implementation note
-gives the state of their runs on the current RTL. The renamed read-port
+results"). Of the changed units, `stn_csr` and `stn_sched` pass `make pnr`
+on the current RTL. The layouts of `stn_dma`, `stn_stop` and `stn_ratedm` in
+the table below are of the release 1.0 RTL, and the implementation note
+(section "Layouts after release 1.0") gives the state of their runs on the
+current RTL. The renamed read-port
 registers of `stn_llrmem` and `stn_qpp` were proved equivalent to their laid
 out RTL. The block misses the two energy targets and the iteration target,
 and the other open points are in the known issues.
@@ -178,7 +179,7 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | worst setup slack of the block at the slow corner, before layout | 4.24 ns | at least 0 | `make timing` |
 | synthesized block: cells, flip-flops, SRAM macros, area | 372,474, 71,292, 96, 10.6 mm² | | `make synth` |
 | `stn_enc` layout on the final RTL: setup slack slow and fast, hold slack slow and fast, unrouted nets, router violations, slew and capacitance violations | 3.056 and 5.275 ns, 0.109 and 0.046 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_enc` |
-| `stn_sched` layout on the release 1.0 RTL, the same figures | 3.300 and 5.077 ns, 0.426 and 0.183 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_sched` |
+| `stn_sched` layout on the current RTL, the same figures | 2.580 and 4.825 ns, 0.397 and 0.189 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_sched` |
 | `stn_llrmem` layout on the final RTL, the same figures | 1.300 and 4.197 ns, 0.275 and 0.133 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_llrmem` |
 | `stn_stop` layout on the release 1.0 RTL, the same figures | 1.967 and 4.518 ns, 0.455 and 0.188 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_stop` |
 | `stn_qpp` layout on the final RTL, the same figures | 2.533 and 7.729 ns, 0.423 and 0.164 ns, 0, 0, 0 and 0 | slack at least 0, none | `make pnr UNIT=stn_qpp` |
