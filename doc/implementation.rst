@@ -967,11 +967,13 @@ detailed router reached zero violations in 25 iterations (18,497, 8,750,
 round of antenna repair put 23 diodes on 11 violations, which the router
 cleared.
 
-The runs of ``stn_stop`` (started with two threads) and ``stn_dma`` (three
-threads) on the current RTL had not finished when these notes were written.
-``stn_stop`` had finished its global route without overflow and reached zero
+The runs of ``stn_stop`` (two threads) and ``stn_dma`` (three threads) on
+the current RTL had not finished when these notes were written. Both ended
+their global routes without overflow (``5_1_grt``). ``stn_stop`` reached zero
 violations in the detailed router (38,916, 11,140, 9,061, 249, 14, then 8
-for sixteen iterations, 0). ``stn_dma`` was in the detailed router.
+for sixteen iterations, 0), and its first antenna round put 153 diodes on 78
+violations, whose routes were being repaired. ``stn_dma`` had run two
+iterations of the detailed router (16,866 and 3,931).
 ``stn_ratedm`` has not been laid out on the current RTL.
 
 Netlist tests

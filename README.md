@@ -130,12 +130,15 @@ because the mutant runner follows moved lines through the history.
 `PDK_ROOT` must name the folder that holds `ihp-sg13g2`, because `make test`
 reads the SG13G2 SRAM models for the RAM wrapper test. Verilator's C++
 objects are cached by ccache in `build/ccache`, and `make OBJCACHE=` builds
-without it. On an eight-core machine with one equivalence proof beside it,
-`.ci/run` ran for 23 minutes on a clean clone with an empty HOME. Lint, test (125
-top-level runs, of which the five listed known issues failed as listed),
-elab, coverage (100% of lines and branches, 271 of the 272 required cover
-points, the one missed point listed), the 23 formal tasks with the four
-deliberate formal bugs and all 37 mutant rows passed.
+without it. On an eight-core machine with three layouts beside it, `.ci/run`
+on a clean clone with an empty HOME ran lint, test (125 top-level runs, of
+which the two listed known issues failed as listed), elab, the 23 formal
+tasks with the four deliberate formal bugs and all 37 mutant rows, which
+passed, and failed in `coverage` on one exclusion pattern that no longer
+matched the edited `stn_sched`. With the corrected exclusion file, the
+coverage report of that run's merged data gives 100% of lines and branches
+and 273 of the 274 required cover points, the one missed point listed.
+`.ci/run` was not run again after that correction.
 
 Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 `make esd-study`, `make esd-loss`, `make iter-study`, `make energy`,
