@@ -193,6 +193,11 @@ CRC stop, mean full iterations at FER 1%  5.86                     3      missed
   -4.0 dB. Section "Frames lost to early state decision" measures that floor
   and why the default moved to T = 80.
 
+``make accuracy`` compares only the number of failed frames of the two
+decoders at each point, not which frames failed. That T = 80 fails exactly
+the frames that the decoder without it fails rests on ``make esd-study``
+(section "Loss at the firmware setting").
+
 We have not split the log-MAP gap by source (channel quantization, 8-bit
 extrinsics, the correction table, 32-stage windows with boundary vectors from
 the previous half-iteration). A change to any of them must be followed by a
@@ -764,9 +769,10 @@ frames in 77 minutes:
 
 * At the firmware setting T = 80 no stop rule meets the 15% target. The sign
   count alone comes closest with 9.30% on seeds 1 to 6 and 8.56% on seeds 7 to
-  36, and it needs 7.99 and 8.00 full iterations. The target of three mean
-  iterations is missed in every configuration, with 5.74 with the CRC stop
-  and more without it.
+  36, and it needs 7.99 and 8.00 full iterations. The CRC stop, with or
+  without the sign count, comes furthest from it with 0.08%. The target of
+  three mean iterations is missed in every configuration, with 5.74 with the
+  CRC stop and more without it.
 * T = 50 passes 15% with the sign count alone (23.80%) and without a stop
   (18.11%), and ``make energy`` reports the target as met for those two runs.
   No frame of these 96 was lost, but the model loses six and five frames in
@@ -783,6 +789,11 @@ frames in 77 minutes:
   against 2.2%. These are within the counting error of the frame counts, and
   the block runs have too few frames to show the losses that the model finds
   at T = 50.
+
+``make energy`` judges the saving alone. It reports lost frames but does not
+fail on them, and its default of 96 frames a setting is too few to show a
+loss at the 1% point, so frame losses are measured in the model with ``make
+esd-study``.
 
 Without early state decision, every job read and wrote its forward-metric
 arrays exactly K times per half-iteration. The block's savings lie within

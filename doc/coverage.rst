@@ -206,9 +206,9 @@ file                                contents
 Results
 -------
 
-``make coverage`` passed inside the ``.ci/run`` of the README, section
-"Running the checks", with the regression of 118 runs and the unit tests
-(149 coverage files). The figures are from ``build/coverage/report.txt``:
+``make coverage`` passed inside an earlier ``.ci/run`` (the last one is in the
+test plan, section "CI run"), with the regression of 118 runs and the unit
+tests (149 coverage files). The figures are from ``build/coverage/report.txt``:
 
 ======== ================= ======== ================= ========
 unit     lines             %        branches          %
@@ -298,8 +298,9 @@ What is not measured
 - Code in generate branches that no build elaborates.
 - The negative runs of the unit tests, which stop on their assertion and
   write no data.
-- Saturation of the access counters by real traffic. Its arm is reached only
-  through the preloaded totals of ``make test-sched``.
+- Saturation of the access counters by real traffic, because no job makes
+  2^32 accesses of one class. Its arm is reached only through the preloaded
+  totals of ``make test-sched``.
 - The report hold of ``stn_sched`` behind a completion port that is not
   ready, because ``stn_sched`` is tested only inside ``stn_top``.
 - A full sweep queue of ``stn_stop`` inside ``stn_top``. The required point

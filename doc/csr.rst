@@ -132,7 +132,8 @@ the reset, before the flops have been reset. The first access after reset is
 accepted in that cycle. The control registers of the read path (source, error
 flag and completion lane of a pending read) and the response codes are reset
 as well. The ring RAM, the completion lanes, the parsed descriptor and the
-data registers of both host channels are not reset.
+data registers of both host channels are not reset, because control state
+that is reset marks whether they hold valid data.
 
 Assertions
 ----------

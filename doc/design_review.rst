@@ -17,8 +17,8 @@ plusargs of ``dv/tb/run_list.sh``, seed 1 and the ``+JOBS`` value of the
 regression list (``acc_edges`` and ``acc_last_stage`` on seeds 1 and 2), and
 a count in parentheses gives the jobs that the run completed. ``make
 test-stop``, ``make test-qpp`` and ``make elab-prim`` ran on the same RTL. The
-other unit tests and the formal targets passed on it in the CI run given in
-the README, section "Running the checks". A row whose run was made on other
+other unit tests and the formal targets passed on it in the last CI run
+(test plan, section "CI run"). A row whose run was made on other
 RTL says so. Assertions that are on in every test were checked by those same
 runs.
 

@@ -135,6 +135,12 @@ the same job. Every client of the block keeps to that. ``stn_ratedm``, the only
 client that queues commands, gives the two halves of a walk back to back and
 runs one load at a time.
 
+Two commands per stream do not hide a read latency longer than the bursts of
+one command. Back-to-back commands shorter than the read latency, such as the
+16-beat reads of the encoder, still leave the stream waiting. The
+``pipelined`` case of ``make test-dma`` leaves the encoder read out of its
+timing check for this reason.
+
 Read path
 ---------
 

@@ -108,6 +108,13 @@ them every later decision half-iteration would read every word, which at the
 energy target's operating point costs more accesses than the decided stages
 save in the forward-metric arrays.
 
+The gained flag of the word being assembled (``gained_r``) and the capture
+flag of a word read (``capture_used_r``) have no reset. Each is loaded when
+its stage or word is taken and is written before it is used, and the
+netlist test from X finds every control output known after reset
+(implementation note, section "Netlist tests"). They still break the rule
+that control state is reset.
+
 Stage record
 ------------
 
@@ -401,7 +408,8 @@ The seed 1, latency and timing rows below were run on the RTL with the
 registered memory ports of the engine. The seed 2 row and the two top-level
 rows come from earlier runs, the top-level ones while the regression list
 held 50 runs. ``make test-siso`` on both seeds and ``make test-top`` on its
-118 runs pass (one listed known issue fails as listed) in the CI run given in the README, section "Running the checks".
+118 runs pass (one listed known issue fails as listed) in an earlier CI run
+(the last one is in the test plan, section "CI run").
 
 .. list-table::
    :header-rows: 1

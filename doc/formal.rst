@@ -447,6 +447,12 @@ The harness invariants below stay formal-only:
   ``dispatched_r``, ``reported_r`` and ``halted_r``, so it is not written. The
   stage contents are tied to ``dispatched_r`` instead.
 
+In simulation the progress of jobs is therefore checked only by
+``stn_csr.a_head_progress``, with its bound of 2^24 - 1 cycles, and by the
+cycle watchdog of the testbench (test plan, section "Running"). The bounds of
+58 and 232 cycles of the tasks ``head`` and ``age`` hold for the timing of
+the free units only.
+
 Every assertion that was added for this table fired on a one-line fault,
 planted in a scratch copy of the design and run through a test that reaches
 it (the unit tests of ``stn_stop`` and ``stn_csr`` or a top-level test). The

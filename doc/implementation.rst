@@ -1200,6 +1200,10 @@ iteration takes about 6,700 cycles (a load of 3,146, two half-iterations of
 1,585 and the output), so it would add about 12 minutes to the replay at the
 rate above, and it is left out.
 
+The replay checks only what its jobs reach. Of the AXI errors it runs a
+SLVERR in a soft-buffer write-back and a DECERR in a soft-buffer read, and no
+error on the LLR read, decoded-bit write or encoder streams.
+
 Area by unit
 ------------
 

@@ -528,6 +528,8 @@ sends its own, at the end of its window 0 and before its finish. The flag was
 removed from ``stn_siso``, and the assertion ``a_seg_beta_before_finish`` now
 checks in every test that a beta arrived in each half-iteration that finishes.
 ``make test-siso`` passed with the change and the assertion never fired.
+The removal rests on that argument, the assertion and simulation, and no
+proof was made of it.
 
 No other row has left the table. Every line of the rows on files that were
 later reformatted to Verible's style (``rtl/stop``, ``stn_llrmem.sv`` and
@@ -573,8 +575,8 @@ later ``.ci/run`` on the RTL with the registered memory ports passed all 37
 rows again, and its per-row outcomes are not given here. In the ``.ci/run``
 of the concurrent twins of the ``stn_sched`` rules, 36 rows gave the outcomes
 of the table and M21 was cut by the 1,200 s limit behind three layouts. Run
-again alone, M21 was killed by an assertion in 546 s. The CI run of the
-README, section "Running the checks", passed all 37 rows again.
+again alone, M21 was killed by an assertion in 546 s. The last CI run (test
+plan, section "CI run") passed all 37 rows again.
 
 In every row the build took more than 90% of the time. Verilator flattens the
 design into a few large C++ files of the model's root, every mutation changes

@@ -114,6 +114,9 @@ to ``stn_csr`` (output first, then load, then dispatch). ``stn_csr`` puts
 reports in ring order itself, so a refused job may be reported before an
 earlier job that is still decoding.
 
+The descriptor copies and job data of the stages are not reset, because the
+state of each stage, which is reset, marks whether they hold a job.
+
 ``CYCLES`` starts in the cycle in which the first burst of the job's input
 read is on ``ARVALID``. The load stage clears its stamp when it starts the
 load and then keeps the cycle of the first ``i_load_ar_start``. The encode
@@ -124,6 +127,10 @@ until ``CQ_PI`` of ``stn_csr`` counts the report of the oldest unposted job
 cycle before the ``o_irq`` rise that the posting causes. A job refused at
 dispatch reports 0, and so does a job whose input read ended before it issued
 a burst, which the interface note does not define.
+
+The three cycles of ``stn_csr`` are added as a constant, and no assertion ties
+the two units. A change of that delay in ``stn_csr`` shows only in the
+top-level tests ``spec_cycles`` and ``spec_cycles_ar_wait``.
 
 No burst of an earlier job can stamp the next one. The DMA gives a read
 stream its done only when none of its bursts is left in the AR register or
@@ -289,6 +296,9 @@ Top level
 
 ``rtl/top/stn_top.f`` lists the package, the wrappers,
 every unit list in dependency order and ``stn_top``.
+
+The AXI field widths in the port list of ``stn_top`` are literals, because
+the package does not name them.
 
 Assertions
 ----------

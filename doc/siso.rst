@@ -297,6 +297,9 @@ beside its macros. This costs one cycle of latency. Note that:
   read ports and builds one shared address register again, which drives
   standard cells only.
 
+The segment stores ``seg_alpha_store`` and ``seg_beta_store`` (one vector per
+decoder) are registers but do not carry the ``_r`` suffix.
+
 Control, abort and reset
 ------------------------
 
@@ -307,6 +310,13 @@ registers in the same edge, so no access follows an abort and a start in the
 next cycle finds empty pipelines. Stored vectors and memory contents are not
 reset, and the flags of the next job's first half-iteration make them unused
 until they are rewritten.
+
+The shifts of the implied vector and the decided bit (``implied_r``,
+``implied_state_r`` and ``bit_valid_r``) and the start select
+``start_from_segment_r`` steer the engine but have no reset. Each is written
+before it is used, and the netlist test from X finds every control output
+known after reset (implementation note, section "Netlist tests"). They still
+break the rule that control state is reset.
 
 Latency
 -------

@@ -994,6 +994,12 @@ These checks could not fail, and each is changed in this version:
   bytes of all six blocks, and on their CRC results where they have a CRC
   (29 s each).
 
+No input found in the search for ``strong_channel``, which was capped and
+not exhaustive, put two compared candidates 512 apart even without the
+limit, so the test does not show a wrapped comparison at the top level. DR12
+rests on the derived bound of the design review and on the saturated-input
+cases of ``make test-siso``.
+
 The changed tests pass unplanted on seeds 1 and 2 (``random`` on its five
 seeds), each run on a scratch build of the changed classes. In the verdict
 column, "pass, fixed" marks a fault that passed before its test was changed
@@ -1925,8 +1931,10 @@ with ``N passed, M failed``. A failing line listed with its reason in
 ``dv/tests/cases/known_issues.list`` still runs and reports, and does not fail
 the target. ``make latency`` runs the latency and latency_harq tests and
 writes ``build/tb/latency.txt``, ``make latency-enc`` runs latency_enc into
-``build/tb/latency_enc.txt``, and ``make energy`` runs the energy test. One
-test runs by hand as
+``build/tb/latency_enc.txt``, and ``make energy`` runs the energy test.
+Besides its throughput figures in the README (section "Measured results"),
+``make latency`` gave a steady-state spacing of 19,919 cycles between
+back-to-back first transmissions. One test runs by hand as
 ``build/tb/obj/Vstn_tb_top +TEST=<name> +SEED=<n> +JOBS=<n>``, with
 ``+MAX_CYCLES`` for the watchdog (four million cycles by default) and
 ``+CASE_LIMIT`` for the number of case lines printed (40 by default). The
@@ -1960,3 +1968,16 @@ A known issue is a line ``<test> <seed> <reason>`` of
 ``dv/tests/cases/known_issues.list``, or ``cover <point> <reason>`` for a
 required cover point that no test hits.
 
+CI run
+------
+
+``.ci/run`` runs ``make -j8 lint test elab coverage formal mutants``. Its last
+run was on a clean clone with an empty ``HOME``, on an eight-core machine with
+three layouts beside it. Lint, test (125 top-level runs, of which the two
+listed known issues failed as listed), elab, the 23 formal tasks with the
+four deliberate formal bugs and all 37 mutant rows passed. The run failed in
+``coverage`` on one exclusion pattern that no longer matched the edited
+``stn_sched``. With the corrected exclusion file, the coverage report of that
+run's merged data gives 100% of lines and branches and 273 of the 274
+required cover points, the one missed point listed. ``.ci/run`` was not run
+again after that correction.
