@@ -73,7 +73,8 @@ and ``make test-stop`` measures its verdict at most 14 cycles (K = 40, F = 0,
 16-bit CRC) and 774 cycles (K = 6,144) after the end of h. The second entry
 is therefore reached by ``make test-stop``, whose driver is not bound by the
 engine latency, and by the cover task of ``make formal-own``, but not by the
-top-level tests. The cover statements at the end of ``stn_stop`` name the
+top-level tests, so the rules of the top-level invariant checker on that
+entry check nothing there. The cover statements at the end of ``stn_stop`` name the
 cases:
 
 ======================== =====================================================
