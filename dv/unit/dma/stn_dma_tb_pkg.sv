@@ -134,6 +134,14 @@ package stn_dma_tb_pkg;
       wr_latency_max = 2;
     endfunction
 
+    // Fixed read and write latency on an otherwise fast memory
+    function void set_latency(int unsigned read_cycles, int unsigned write_cycles);
+      rd_latency_min = read_cycles;
+      rd_latency_max = read_cycles;
+      wr_latency_min = write_cycles;
+      wr_latency_max = write_cycles;
+    endfunction
+
     function void set_random();
       ar_ready_pct = 40;
       aw_ready_pct = 40;
