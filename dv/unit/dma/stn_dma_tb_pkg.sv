@@ -8,6 +8,7 @@ package stn_dma_tb_pkg;
   localparam int unsigned IDS = 16;
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned WORD_BYTES = 8;
+  localparam int unsigned WRITES_OUTSTANDING = 15;  // write bursts of one stream awaiting B
   localparam int unsigned GUARD_BYTES = 16;  // checked unchanged on each side of a write
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -95,6 +96,11 @@ package stn_dma_tb_pkg;
     burst_t ar_log[IDS][$];
     burst_t aw_log[IDS][$];
     int unsigned first_rlast_cycle;
+    int unsigned r_err_addr[IDS][$];  // bursts answered with an error
+    int unsigned r_err_at[IDS][$];  // and the cycles of those answers
+    int unsigned b_err_addr[IDS][$];
+    int unsigned b_err_at[IDS][$];
+    int unsigned writes_outstanding_max[IDS] = '{default: 0};
     int errors;
 
     // Previous cycle of each manager channel, for the stability check
@@ -167,6 +173,11 @@ package stn_dma_tb_pkg;
         b_err_index[i] = -1;
         r_err_cycle[i] = 0;
         b_err_cycle[i] = 0;
+        r_err_addr[i].delete();
+        r_err_at[i].delete();
+        b_err_addr[i].delete();
+        b_err_at[i].delete();
+        writes_outstanding_max[i] = 0;
       end
       aw_q.delete();
       w_q.delete();
@@ -250,6 +261,8 @@ package stn_dma_tb_pkg;
           r_cur_resp = RESP_OKAY;
           if (r_err_beat[r_cur.id] == int'(r_beats[r_cur.id])) begin
             r_cur_resp = r_err_resp[r_cur.id];
+            r_err_addr[r_cur.id].push_back(r_cur.addr);
+            r_err_at[r_cur.id].push_back(vif.cycle + 1);
           end
         end
       end
@@ -291,6 +304,8 @@ package stn_dma_tb_pkg;
         aw.resp = RESP_OKAY;
         if (b_err_index[aw.id] == int'(b_count[aw.id])) begin
           aw.resp = b_err_resp[aw.id];
+          b_err_addr[aw.id].push_back(aw.addr);
+          b_err_at[aw.id].push_back(vif.cycle + 1);
         end
         b_count[aw.id]++;
         for (int unsigned k = 0; k < aw.beats; k++) begin
@@ -361,6 +376,9 @@ package stn_dma_tb_pkg;
         aw.accept_cycle = edge_cycle;
         aw_q.push_back(aw);
         aw_log[aw.id].push_back(aw);
+        if (writes_outstanding(aw.id) > writes_outstanding_max[aw.id]) begin
+          writes_outstanding_max[aw.id] = writes_outstanding(aw.id);
+        end
       end
 
       if (vif.wvalid && vif.wready) begin
@@ -434,6 +452,7 @@ package stn_dma_tb_pkg;
     int unsigned addr;
     int unsigned bytes;
     int abort_after = -1;  // beats delivered before the abort pulse
+    bit abort_at_next = 0;  // abort in the cycle the next command is accepted
     int unsigned accept_cycle;
     int unsigned done_cycle;
     int unsigned beats;
@@ -512,6 +531,12 @@ package stn_dma_tb_pkg;
       end
       if (held.size() != 0 && held[0].abort_after >= 0 && !held[0].aborted &&
           held[0].beats >= held[0].abort_after) begin
+        vif.rd_abort[index] = 1;
+        abort_now = 1;
+      end
+      // The command ready depends on the stream's registers alone, so it is known here
+      if (held.size() == 1 && held[0].abort_at_next && !held[0].aborted &&
+          vif.rd_cmd_valid[index] && vif.rd_cmd_ready[index]) begin
         vif.rd_abort[index] = 1;
         abort_now = 1;
       end
@@ -619,6 +644,7 @@ package stn_dma_tb_pkg;
     byte unsigned guard_before[GUARD_BYTES];
     byte unsigned guard_after[GUARD_BYTES];
     int abort_after = -1;  // beats pushed before the abort pulse
+    bit abort_at_next = 0;  // abort in the cycle the next command is accepted
     int unsigned accept_cycle;
     int unsigned done_cycle;
     int unsigned beats;
@@ -728,6 +754,11 @@ package stn_dma_tb_pkg;
         vif.wr_abort[index] = 1;
         abort_now = 1;
       end
+      if (held.size() == 1 && held[0].abort_at_next && !held[0].aborted &&
+          vif.wr_cmd_valid[index] && vif.wr_cmd_ready[index]) begin
+        vif.wr_abort[index] = 1;
+        abort_now = 1;
+      end
       if (k >= 0 && !holding && percent(valid_pct)) begin
         vif.wr_data[index] = beat_data(held[k], held[k].beats);
         holding = 1;
@@ -780,10 +811,29 @@ package stn_dma_tb_pkg;
       return n;
     endfunction
 
+    // A write address goes out only once the client has handed over every beat of its burst
+    function void check_address_buffered();
+      int unsigned first = 0;
+      bit found = 0;
+      if (!(vif.awvalid && vif.awid == AXI_ID_W'(WR_ID[index]))) return;
+      foreach (held[i]) begin
+        if (!found && in_command(vif.awaddr, held[i].addr, held[i].bytes)) begin
+          found = 1;
+          first = (vif.awaddr - (held[i].addr & ~(WORD_BYTES - 1))) / WORD_BYTES;
+          if (first + int'(vif.awlen) + 1 > held[i].beats) begin
+            fail($sformatf("AW %h of %0d beats with %0d beats of its command handed over",
+                           vif.awaddr, int'(vif.awlen) + 1, held[i].beats));
+          end
+        end
+      end
+      if (!found) fail($sformatf("AW %h belongs to no command held", vif.awaddr));
+    endfunction
+
     function void sample ();
       int unsigned edge_cycle = vif.cycle + 1;
       int k = data_index();
       if (vif.wr_ready[index] && k < 0) fail("ready without a command");
+      check_address_buffered();
 
       if (vif.wr_valid[index] && vif.wr_ready[index] && k >= 0) begin
         held[k].beats++;

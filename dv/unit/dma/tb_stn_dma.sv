@@ -80,6 +80,7 @@ module tb_stn_dma;
   int errors_at_start;
   int unsigned release_cycle;  // first rising edge with the reset released
   int unsigned random_commands;  // per stream in the first random test
+  bit rearm;  // error responses are armed again after each one
 
   initial begin
     clk = 1'b0;
@@ -287,13 +288,17 @@ module tb_stn_dma;
     check_all_clean();
     foreach (rd[r]) begin
       check(rd[r].finished.size() == 4, "read commands missing");
-      check(rd[r].finished[0].accept_cycle == release_cycle, $sformatf(
-            "read %0d not accepted in the first cycle after reset", r));
+      if (rd[r].finished.size() != 0) begin
+        check(rd[r].finished[0].accept_cycle == release_cycle, $sformatf(
+              "read %0d not accepted in the first cycle after reset", r));
+      end
     end
     foreach (wr[w]) begin
       check(wr[w].finished.size() == 4, "write commands missing");
-      check(wr[w].finished[0].accept_cycle == release_cycle, $sformatf(
-            "write %0d not accepted in the first cycle after reset", w));
+      if (wr[w].finished.size() != 0) begin
+        check(wr[w].finished[0].accept_cycle == release_cycle, $sformatf(
+              "write %0d not accepted in the first cycle after reset", w));
+      end
     end
     end_test("basic");
   endtask
@@ -681,10 +686,12 @@ module tb_stn_dma;
       check(rd[i].overlaps != 0, $sformatf("read %0d never held two commands", i));
       check(wr[i].overlaps != 0, $sformatf("write %0d never held two commands", i));
       check(rd[i].finished.size() == 3 && wr[i].finished.size() == 3, "commands missing");
-      check(rd[i].finished[2].beats == beats_of(rd[i].finished[2].addr, rd[i].finished[2].bytes)
-            && !rd[i].finished[2].err, $sformatf("read %0d did not recover", i));
-      check(wr[i].finished[2].finished && !wr[i].finished[2].err, $sformatf(
-            "write %0d did not recover", i));
+      if (rd[i].finished.size() == 3 && wr[i].finished.size() == 3) begin
+        check(rd[i].finished[2].beats == beats_of(rd[i].finished[2].addr, rd[i].finished[2].bytes)
+              && !rd[i].finished[2].err, $sformatf("read %0d did not recover", i));
+        check(wr[i].finished[2].finished && !wr[i].finished[2].err, $sformatf(
+              "write %0d did not recover", i));
+      end
     end
     check(rd_first[0].err && !rd_second[0].err, "read 0: the error ended the wrong command");
     check(rd_first[0].beats <= 37, $sformatf("read 0 delivered %0d beats", rd_first[0].beats));
@@ -773,20 +780,334 @@ module tb_stn_dma;
     check_all_clean();
     foreach (rd[r]) begin
       check(rd[r].finished.size() == 1, "read command after reset missing");
-      check(rd[r].finished[0].accept_cycle == release_cycle, $sformatf(
-            "read %0d not accepted in the first cycle after reset", r));
+      if (rd[r].finished.size() != 0) begin
+        check(rd[r].finished[0].accept_cycle == release_cycle, $sformatf(
+              "read %0d not accepted in the first cycle after reset", r));
+      end
     end
     foreach (wr[w]) begin
       check(wr[w].finished.size() == 1, "write command after reset missing");
-      check(wr[w].finished[0].accept_cycle == release_cycle, $sformatf(
-            "write %0d not accepted in the first cycle after reset", w));
+      if (wr[w].finished.size() != 0) begin
+        check(wr[w].finished[0].accept_cycle == release_cycle, $sformatf(
+              "write %0d not accepted in the first cycle after reset", w));
+      end
     end
     end_test($sformatf("reset_hold_%0d", reset_cycles));
+  endtask
+
+  // Whether an error response answered one of the command's bursts while it was held, from the
+  // model's log, because a later command may cover the same addresses
+  function automatic bit answered_with_error(int unsigned err_addrs[$], int unsigned err_at[$],
+                                             int unsigned addr, int unsigned bytes,
+                                             int unsigned accept_cycle, int unsigned done_cycle);
+    foreach (err_addrs[i]) begin
+      if (in_command(err_addrs[i], addr, bytes) && err_at[i] >= accept_cycle &&
+          err_at[i] <= done_cycle) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Every command ended with err exactly when an error response answered one of its bursts,
+  // and every command that was neither aborted nor failed moved all its beats
+  function automatic void check_errors_own();
+    foreach (rd[r]) begin
+      foreach (rd[r].finished[i]) begin
+        rd_cmd_t c = rd[r].finished[i];
+        bit hit = answered_with_error(model.r_err_addr[RD_ID[r]], model.r_err_at[RD_ID[r]],
+                                      c.addr, c.bytes, c.accept_cycle, c.done_cycle);
+        check(c.err == hit, $sformatf("read %0d at %h ended with err %0d, error response %0d", r,
+                                      c.addr, c.err, hit));
+        if (!hit && !c.aborted) begin
+          check(c.beats == beats_of(c.addr, c.bytes), $sformatf(
+                "read %0d at %h delivered %0d beats", r, c.addr, c.beats));
+        end
+      end
+    end
+    foreach (wr[w]) begin
+      foreach (wr[w].finished[i]) begin
+        wr_cmd_t c = wr[w].finished[i];
+        bit hit = answered_with_error(model.b_err_addr[WR_ID[w]], model.b_err_at[WR_ID[w]],
+                                      c.addr, c.bytes, c.accept_cycle, c.done_cycle);
+        check(c.err == hit, $sformatf("write %0d at %h ended with err %0d, error response %0d", w,
+                                      c.addr, c.err, hit));
+      end
+    end
+  endfunction
+
+  // Arms the next error response of every ID some beats or responses after the last one
+  task automatic rearm_errors(int unsigned r_gap_max, int unsigned b_gap_max);
+    while (rearm) begin
+      @(posedge clk);
+      foreach (RD_ID[r]) begin
+        if (model.r_err_beat[RD_ID[r]] < int'(model.r_beats[RD_ID[r]])) begin
+          model.r_err_beat[RD_ID[r]] = int'(model.r_beats[RD_ID[r]] + $urandom_range(r_gap_max, 1));
+          model.r_err_resp[RD_ID[r]] = percent(50) ? RESP_SLVERR : RESP_DECERR;
+        end
+      end
+      foreach (WR_ID[w]) begin
+        if (model.b_err_index[WR_ID[w]] < int'(model.b_count[WR_ID[w]])) begin
+          model.b_err_index[WR_ID[w]] = int'(model.b_count[WR_ID[w]] +
+                                             $urandom_range(b_gap_max, 1));
+          model.b_err_resp[WR_ID[w]] = percent(50) ? RESP_SLVERR : RESP_DECERR;
+        end
+      end
+    end
+  endtask
+
+  // Random pipelined traffic with error responses on every ID and aborts, some of them in the
+  // cycle the next command is accepted
+  task automatic test_random_faults(string name, int unsigned commands);
+    bit ok;
+    int unsigned overlaps = 0;
+    int unsigned aborts = 0;
+    int unsigned responses = 0;  // error responses
+    start_test(name);
+    reset_begin();
+    model.set_random();
+    set_clients(60, 4);
+    for (int unsigned i = 0; i < commands; i++) begin
+      foreach (rd[r]) begin
+        int unsigned bytes = percent(10) ? $urandom_range(5000, 1) : $urandom_range(900, 1);
+        rd_cmd_t c = rd[r].add(rd_base(r) + $urandom_range(32'h7_FFFF, 0), bytes);
+        if (percent(8)) c.abort_after = $urandom_range(beats_of(c.addr, bytes), 0);
+        c.abort_at_next = percent(8);
+      end
+      foreach (wr[w]) begin
+        int unsigned bytes = percent(10) ? $urandom_range(5000, 1) : $urandom_range(900, 1);
+        wr_cmd_t c = wr[w].add(wr_base(w) + 64 + $urandom_range(32'h7_FFFF, 0), bytes);
+        if (percent(8)) c.abort_after = $urandom_range(beats_of(c.addr, bytes), 0);
+        c.abort_at_next = percent(8);
+      end
+    end
+    reset_end(2);
+    // The loop ends on a flag, because a disable fork changed the random sequence of every
+    // earlier test in this simulator
+    rearm = 1'b1;
+    fork
+      rearm_errors(600, 40);
+    join_none
+    wait_idle(ok);
+    rearm = 1'b0;
+    check_errors_own();
+    foreach (rd[r]) begin
+      check(rd[r].finished.size() == commands, "read commands missing");
+      overlaps += rd[r].overlaps;
+      responses += model.r_err_addr[RD_ID[r]].size();
+      foreach (rd[r].finished[i]) aborts += rd[r].finished[i].aborted;
+    end
+    foreach (wr[w]) begin
+      check(wr[w].finished.size() == commands, "write commands missing");
+      overlaps += wr[w].overlaps;
+      responses += model.b_err_addr[WR_ID[w]].size();
+      foreach (wr[w].finished[i]) aborts += wr[w].finished[i].aborted;
+    end
+    check(model.reads_outstanding_max <= READS_OUTSTANDING, $sformatf(
+          "%0d reads outstanding", model.reads_outstanding_max));
+    $display("[%0d]   %0d commands taken with another held, %0d aborted, %0d error responses",
+             vif.cycle, overlaps, aborts, responses);
+    end_test(name);
+  endtask
+
+  // Errors at the boundary of two held commands with a slow client, so the beats of one
+  // command wait in the buffer while the other one ends: the error on the last beat of the
+  // first command and on the first beat of the second
+  task automatic test_error_at_boundary();
+    bit ok;
+    rd_cmd_t rd_first[2];
+    rd_cmd_t rd_second[2];
+    wr_cmd_t wr_first[2];
+    wr_cmd_t wr_second[2];
+    start_test("error_at_boundary");
+    reset_begin();
+    model.set_fast();
+    model.set_latency(30, 30);
+    set_clients(25, 0);
+    for (int i = 0; i < 2; i++) begin
+      rd_first[i]  = rd[i].add(rd_base(i) + 8, 800);
+      rd_second[i] = rd[i].add(rd_base(i) + 9000, 800);
+      void'(rd[i].add(rd_base(i) + 20000, 300));
+      wr_first[i]  = wr[i].add(wr_base(i) + 8, 800);
+      wr_second[i] = wr[i].add(wr_base(i) + 3 * PAGE_BYTES - 8, 800);
+      void'(wr[i].add(wr_base(i) + 20000, 300));
+    end
+    reset_end(2);
+    // Each first command has 100 beats in seven bursts. A second write starts with a burst of
+    // one beat, so its first response comes while the first command still waits for its done.
+    model.r_err_beat[RD_ID[0]]  = 99;
+    model.r_err_resp[RD_ID[0]]  = RESP_SLVERR;
+    model.r_err_beat[RD_ID[1]]  = 100;
+    model.r_err_resp[RD_ID[1]]  = RESP_DECERR;
+    model.b_err_index[WR_ID[0]] = 6;
+    model.b_err_resp[WR_ID[0]]  = RESP_SLVERR;
+    model.b_err_index[WR_ID[1]] = 7;
+    model.b_err_resp[WR_ID[1]]  = RESP_DECERR;
+    wait_idle(ok);
+    check_errors_own();
+    for (int i = 0; i < 2; i++) begin
+      check(rd[i].overlaps != 0 && wr[i].overlaps != 0, $sformatf(
+            "stream %0d never held two commands", i));
+      check(rd[i].finished.size() == 3 && wr[i].finished.size() == 3, "commands missing");
+    end
+    check(rd_first[0].err && !rd_second[0].err && rd_second[0].beats == 100,
+          "read 0: the error on the last beat of the first command reached the second");
+    check(!rd_first[1].err && rd_first[1].beats == 100 && rd_second[1].err &&
+          rd_second[1].beats == 0,
+          "read 1: the error on the first beat of the second command reached the first");
+    check(wr_first[0].err && !wr_second[0].err, "write 0: the error ended the wrong command");
+    check(!wr_first[1].err && wr_second[1].err, "write 1: the error ended the wrong command");
+
+    // The other command was held when each read error came
+    check(rd_second[0].accept_cycle < model.r_err_cycle[RD_ID[0]] &&
+          model.r_err_cycle[RD_ID[1]] < rd_first[1].done_cycle,
+          "a read error came with one command held");
+    check(wr_second[0].accept_cycle < model.b_err_cycle[WR_ID[0]] &&
+          model.b_err_cycle[WR_ID[1]] < wr_first[1].done_cycle,
+          "a write error came with one command held");
+    end_test("error_at_boundary");
+  endtask
+
+  // An abort in the cycle the second command is accepted ends only the first
+  task automatic test_abort_at_accept();
+    bit ok;
+    rd_cmd_t rd_pair[RD_STREAMS][2];
+    wr_cmd_t wr_pair[WR_STREAMS][2];
+    start_test("abort_at_accept");
+    reset_begin();
+    model.set_fast();
+    model.set_latency(40, 40);
+    set_clients(100, 0);
+    foreach (rd[r]) begin
+      rd_pair[r][0] = rd[r].add(rd_base(r) + 24, 100 + 300 * r);
+      rd_pair[r][1] = rd[r].add(rd_base(r) + 9000, 700);
+      rd_pair[r][0].abort_at_next = 1;
+    end
+    foreach (wr[w]) begin
+      wr_pair[w][0] = wr[w].add(wr_base(w) + 24, 100 + 300 * w);
+      wr_pair[w][1] = wr[w].add(wr_base(w) + 9000, 700);
+      wr_pair[w][0].abort_at_next = 1;
+    end
+    reset_end(2);
+    wait_idle(ok);
+    check_all_clean();
+    foreach (rd[r]) begin
+      check(rd[r].finished.size() == 2 && rd[r].overlaps == 1, $sformatf(
+            "read %0d: %0d commands, %0d overlaps", r, rd[r].finished.size(), rd[r].overlaps));
+      check(rd_pair[r][0].aborted && !rd_pair[r][1].aborted, $sformatf(
+            "read %0d: the abort did not meet the accept", r));
+      check(!rd_pair[r][1].err && rd_pair[r][1].beats == beats_of(rd_pair[r][1].addr, 700),
+            $sformatf("read %0d: the command accepted with the abort was ended", r));
+    end
+    foreach (wr[w]) begin
+      check(wr[w].finished.size() == 2 && wr[w].overlaps == 1, $sformatf(
+            "write %0d: %0d commands, %0d overlaps", w, wr[w].finished.size(), wr[w].overlaps));
+      check(wr_pair[w][0].aborted && !wr_pair[w][1].aborted, $sformatf(
+            "write %0d: the abort did not meet the accept", w));
+      check(!wr_pair[w][1].err, $sformatf("write %0d: the command accepted with the abort failed",
+                                          w));
+    end
+    end_test("abort_at_accept");
+  endtask
+
+  // An abort while the second write command takes beats and the first one's bursts wait for a
+  // stalled W channel. The first command's granted bursts are still written, and nothing of the
+  // second, whose beats never filled a burst.
+  task automatic test_abort_open_write();
+    bit ok;
+    wr_cmd_t pair[2];
+    wr_cmd_t after;
+    byte unsigned second_before[];
+    start_test("abort_open_write");
+    reset_begin();
+    model.set_fast();
+    model.set_latency(2, 40);
+    model.w_ready_pct = 0;
+    set_clients(100, 0);
+    pair[0] = wr[0].add(wr_base(0) + 16, 200);
+    pair[1] = wr[0].add(wr_base(0) + 9000, 2000, 4);
+    after   = wr[0].add(wr_base(0) + 20000, 300);
+    second_before = new[pair[1].bytes + 2 * GUARD_BYTES];
+    foreach (second_before[a]) second_before[a] = model.read_byte(pair[1].addr - GUARD_BYTES + a);
+    reset_end(2);
+    repeat (150) @(posedge clk);
+    check(pair[1].aborted && !pair[0].finished, "the abort did not come while W was stalled");
+    model.w_ready_pct = 100;
+    wait_idle(ok);
+    check(wr[0].finished.size() == 3, "commands missing");
+    check(pair[0].aborted && pair[1].aborted, "the abort did not find both commands held");
+    check(!pair[0].err && !pair[1].err && !after.err, "err without an error response");
+    check(after.beats == beats_of(after.addr, after.bytes),
+          "the command after the abort lost beats");
+    for (int unsigned i = 0; i < pair[0].bytes; i++) begin
+      if (model.read_byte(pair[0].addr + i) !== pair[0].payload[i]) begin
+        check(0, $sformatf("byte %h of a granted burst of the first command not written",
+                           pair[0].addr + i));
+        break;
+      end
+    end
+    foreach (second_before[a]) begin
+      if (model.read_byte(pair[1].addr - GUARD_BYTES + a) !== second_before[a]) begin
+        check(0, $sformatf("byte %h of the aborted second command written",
+                           pair[1].addr - GUARD_BYTES + a));
+        break;
+      end
+    end
+    end_test("abort_open_write");
+  endtask
+
+  // A slow B channel: one stream keeps its 15 write bursts open, and the counts do not wrap
+  task automatic test_write_responses();
+    bit ok;
+    start_test("write_responses");
+    reset_begin();
+    model.set_fast();
+    model.set_latency(2, 600);
+    set_clients(100, 0);
+    void'(wr[0].add(wr_base(0) + 3, 6000));
+    void'(wr[0].add(wr_base(0) + 9000, 3000));
+    void'(wr[1].add(wr_base(1), 4096));
+    reset_end(2);
+    wait_idle(ok);
+    check_all_clean();
+    check(wr[0].finished.size() == 2 && wr[1].finished.size() == 1, "write commands missing");
+    check(model.writes_outstanding_max[WR_ID[0]] == WRITES_OUTSTANDING &&
+          model.writes_outstanding_max[WR_ID[1]] == WRITES_OUTSTANDING, $sformatf(
+          "%0d and %0d writes outstanding at most, expected %0d",
+          model.writes_outstanding_max[WR_ID[0]], model.writes_outstanding_max[WR_ID[1]],
+          WRITES_OUTSTANDING));
+    end_test("write_responses");
+  endtask
+
+  // The largest command, 65,535 bytes from the last byte of a word, is 8,193 beats
+  task automatic test_largest_command();
+    bit ok;
+    start_test("largest_command");
+    reset_begin();
+    model.set_fast();
+    set_clients(90, 0);
+    void'(rd[0].add(rd_base(0) + 7, 65535));
+    void'(rd[2].add(rd_base(2) + 4095, 65535));
+    void'(wr[0].add(wr_base(0) + 7, 65535));
+    void'(wr[2].add(wr_base(2) + 4095, 65535));
+    reset_end(2);
+    wait_idle(ok);
+    check_all_clean();
+    check(rd[0].finished.size() == 1 && rd[2].finished.size() == 1, "read commands missing");
+    check(wr[0].finished.size() == 1 && wr[2].finished.size() == 1, "write commands missing");
+    foreach (rd[r]) begin
+      if (rd[r].finished.size() != 0) begin
+        check(rd[r].finished[0].beats == 8193, $sformatf("read %0d delivered %0d beats", r,
+                                                         rd[r].finished[0].beats));
+      end
+    end
+    end_test("largest_command");
   endtask
 
   // SEQUENCE
   initial begin
     random_commands = 40;
+    rearm = 1'b0;
     void'($value$plusargs("commands=%d", random_commands));
     vif.rst_n = 1'b0;
     model = new(vif);
@@ -825,6 +1146,12 @@ module tb_stn_dma;
     test_pipelined_abort();
     test_reset(3, 1'b0);
     test_reset(1, 1'b1);
+    test_error_at_boundary();
+    test_abort_at_accept();
+    test_abort_open_write();
+    test_write_responses();
+    test_largest_command();
+    test_random_faults("random_faults", random_commands);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
