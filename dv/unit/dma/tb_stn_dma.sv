@@ -910,15 +910,15 @@ module tb_stn_dma;
     end_test(name);
   endtask
 
-  // Errors at the boundary of two held commands with a slow client, so the beats of one
-  // command wait in the buffer while the other one ends: the error on the last beat of the
-  // first command and on the first beat of the second
+  // Errors at the boundary of two held commands with a slow client, so the beats of one read
+  // command wait in the buffer while the other one ends: the error on the last beat or response
+  // of the first command and on the first beat of the second
   task automatic test_error_at_boundary();
     bit ok;
     rd_cmd_t rd_first[2];
     rd_cmd_t rd_second[2];
-    wr_cmd_t wr_first[2];
-    wr_cmd_t wr_second[2];
+    wr_cmd_t wr_first;
+    wr_cmd_t wr_second;
     start_test("error_at_boundary");
     reset_begin();
     model.set_fast();
@@ -928,44 +928,69 @@ module tb_stn_dma;
       rd_first[i]  = rd[i].add(rd_base(i) + 8, 800);
       rd_second[i] = rd[i].add(rd_base(i) + 9000, 800);
       void'(rd[i].add(rd_base(i) + 20000, 300));
-      wr_first[i]  = wr[i].add(wr_base(i) + 8, 800);
-      wr_second[i] = wr[i].add(wr_base(i) + 3 * PAGE_BYTES - 8, 800);
-      void'(wr[i].add(wr_base(i) + 20000, 300));
     end
+    wr_first  = wr[0].add(wr_base(0) + 8, 800);
+    wr_second = wr[0].add(wr_base(0) + 9000, 800);
+    void'(wr[0].add(wr_base(0) + 20000, 300));
     reset_end(2);
-    // Each first command has 100 beats in seven bursts. A second write starts with a burst of
-    // one beat, so its first response comes while the first command still waits for its done.
+    // Each first command has 100 beats in seven bursts
     model.r_err_beat[RD_ID[0]]  = 99;
     model.r_err_resp[RD_ID[0]]  = RESP_SLVERR;
     model.r_err_beat[RD_ID[1]]  = 100;
     model.r_err_resp[RD_ID[1]]  = RESP_DECERR;
     model.b_err_index[WR_ID[0]] = 6;
     model.b_err_resp[WR_ID[0]]  = RESP_SLVERR;
-    model.b_err_index[WR_ID[1]] = 7;
-    model.b_err_resp[WR_ID[1]]  = RESP_DECERR;
     wait_idle(ok);
     check_errors_own();
     for (int i = 0; i < 2; i++) begin
-      check(rd[i].overlaps != 0 && wr[i].overlaps != 0, $sformatf(
-            "stream %0d never held two commands", i));
-      check(rd[i].finished.size() == 3 && wr[i].finished.size() == 3, "commands missing");
+      check(rd[i].overlaps != 0, $sformatf("read %0d never held two commands", i));
+      check(rd[i].finished.size() == 3, "read commands missing");
     end
+    check(wr[0].overlaps != 0 && wr[0].finished.size() == 3, "write commands missing");
     check(rd_first[0].err && !rd_second[0].err && rd_second[0].beats == 100,
           "read 0: the error on the last beat of the first command reached the second");
     check(!rd_first[1].err && rd_first[1].beats == 100 && rd_second[1].err &&
           rd_second[1].beats == 0,
           "read 1: the error on the first beat of the second command reached the first");
-    check(wr_first[0].err && !wr_second[0].err, "write 0: the error ended the wrong command");
-    check(!wr_first[1].err && wr_second[1].err, "write 1: the error ended the wrong command");
+    check(wr_first.err && !wr_second.err, "write 0: the error ended the wrong command");
 
-    // The other command was held when each read error came
+    // The other command was held when each error came
     check(rd_second[0].accept_cycle < model.r_err_cycle[RD_ID[0]] &&
-          model.r_err_cycle[RD_ID[1]] < rd_first[1].done_cycle,
-          "a read error came with one command held");
-    check(wr_second[0].accept_cycle < model.b_err_cycle[WR_ID[0]] &&
-          model.b_err_cycle[WR_ID[1]] < wr_first[1].done_cycle,
-          "a write error came with one command held");
+          model.r_err_cycle[RD_ID[1]] < rd_first[1].done_cycle &&
+          wr_second.accept_cycle < model.b_err_cycle[WR_ID[0]],
+          "an error came with one command held");
     end_test("error_at_boundary");
+  endtask
+
+  // Write responses held back and then returned back to back, so an error on the first response
+  // of the second command comes in the cycle after the last response of the first one, which is
+  // still held
+  task automatic test_write_error_at_boundary();
+    bit ok;
+    wr_cmd_t first;
+    wr_cmd_t second;
+    start_test("write_error_at_boundary");
+    reset_begin();
+    model.set_fast();
+    model.b_valid_pct = 0;
+    set_clients(100, 0);
+    first  = wr[1].add(wr_base(1) + 8, 800);
+    second = wr[1].add(wr_base(1) + 3 * PAGE_BYTES - 8, 800);
+    void'(wr[1].add(wr_base(1) + 20000, 300));
+    reset_end(2);
+    // Seven bursts of the first command, then a one-beat burst of the second
+    model.b_err_index[WR_ID[1]] = 7;
+    model.b_err_resp[WR_ID[1]]  = RESP_DECERR;
+    for (int unsigned i = 0; i < 5000 && model.b_count[WR_ID[1]] < 8; i++) @(posedge clk);
+    check(model.b_count[WR_ID[1]] >= 8, "the second command's first burst was not written");
+    model.b_valid_pct = 100;
+    wait_idle(ok);
+    check_errors_own();
+    check(wr[1].overlaps != 0 && wr[1].finished.size() == 3, "write commands missing");
+    check(!first.err && second.err, "the error on the second command reached the first");
+    check(model.b_err_cycle[WR_ID[1]] < first.done_cycle,
+          "the error came after the first command had ended");
+    end_test("write_error_at_boundary");
   endtask
 
   // An abort in the cycle the second command is accepted ends only the first
@@ -1104,6 +1129,28 @@ module tb_stn_dma;
     end_test("largest_command");
   endtask
 
+  // The first burst of a command that finds its stream empty is on the bus in the cycle after
+  // the command is accepted (DMA note, section "Read path")
+  task automatic test_first_burst();
+    bit ok;
+    rd_cmd_t first;
+    start_test("first_burst");
+    reset_begin();
+    model.set_fast();
+    set_clients(100, 0);
+    first = rd[0].add(rd_base(0) + 40, 64);
+    reset_end(2);
+    wait_idle(ok);
+    check_all_clean();
+    check(model.ar_log[RD_ID[0]].size() == 1, "read bursts missing");
+    if (model.ar_log[RD_ID[0]].size() != 0) begin
+      check(model.ar_log[RD_ID[0]][0].accept_cycle == first.accept_cycle + 1, $sformatf(
+            "command taken at edge %0d, its burst taken on AR at edge %0d, expected %0d",
+            first.accept_cycle, model.ar_log[RD_ID[0]][0].accept_cycle, first.accept_cycle + 1));
+    end
+    end_test("first_burst");
+  endtask
+
   // SEQUENCE
   initial begin
     random_commands = 40;
@@ -1152,6 +1199,8 @@ module tb_stn_dma;
     test_write_responses();
     test_largest_command();
     test_random_faults("random_faults", random_commands);
+    test_first_burst();
+    test_write_error_at_boundary();
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
