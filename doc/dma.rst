@@ -143,9 +143,10 @@ needs credits for all its beats, and the grant takes them. A beat handed to
 the client, or thrown away, gives its credit back. The AR and AW channels each
 have a round-robin arbiter over the three streams that starts its search after
 the last stream it granted, so a waiting stream is served within three grants.
-The granted burst is loaded into the AR register in the same cycle. The first
-burst of a command that finds its stream empty is on the bus in the cycle
-after the command is accepted.
+The granted burst is loaded into the AR register in the same cycle. A command
+that finds its stream empty raises the stream's request in the cycle after it
+is accepted, so its first burst is on the bus two cycles after the command is
+accepted.
 
 At most eight read bursts are outstanding. We count a burst from its grant
 (it may still sit in the AR register) to the RLAST beat, so the count on the
@@ -311,11 +312,34 @@ pipelined_abort              an abort with two commands held ends both without
 reset_hold_3, reset_hold_1   reset of 3 or 1 cycles in mid-traffic with AR and AW
                              or AR and W held, quiet outputs, commands in the
                              first cycle after reset
+error_at_boundary            a client ready in a quarter of the cycles, errors on
+                             the last beat or response of the older held command
+                             and on the first beat of the younger: only the
+                             command that took the error ends with err
+abort_at_accept              an abort in the cycle the next command is accepted,
+                             on all six streams, ends only the older command
+abort_open_write             an abort while the younger write takes beats and W
+                             is stalled: the older command's granted bursts are
+                             written, and no byte of the younger changes
+write_responses              a slow B channel, 15 write bursts open on one
+                             stream, no count wraps
+largest_command              8,193-beat commands (65,535 bytes from offsets 7 and
+                             4,095) on two read and two write streams
+random_faults                random traffic with two commands held, error
+                             responses on every ID and random aborts: each
+                             command ends with err exactly when one of its own
+                             bursts took an error
+first_burst                  a command on an empty stream has its first burst on
+                             the bus two cycles after it is accepted
+write_error_at_boundary      write responses released back to back, so the
+                             younger command's error comes in the cycle after the
+                             older one's last response
 ============================ =====================================================
 
 Each test starts with a reset and presents its first commands in the first
-cycle after it. All 17 tests pass on seed 1 (``17 passed, 0 failed``, 72,487
-cycles, about 1.5 s of simulation), with ``DMA_SEED`` set to 2 to 12, and with
+cycle after it. The write client checks in every test that each AW burst
+covers only beats it has already handed over. All 25 tests pass on seed 1
+(``25 passed, 0 failed``, 113,144 cycles, about 22 s on a loaded machine), with ``DMA_SEED`` set to 2 to 12, and with
 400 commands per stream (the simulator of ``make test-dma`` run with
 ``+commands=400``) on seed 21. The measured stream rates are 0.994 beats per
 cycle for the read and 0.983 for the write.

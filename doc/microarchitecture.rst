@@ -42,9 +42,10 @@ interface says "registered".
 ``stn_dma`` streams
 ~~~~~~~~~~~~~~~~~~~
 
-Each stream runs one command at a time. Read streams are numbered 0 (LLR), 1
-(soft buffer), 2 (encoder input) and write streams 0 (soft buffer), 1 (decoded
-bits), 2 (encoder output) in the arrays below.
+Each stream holds up to two commands (DMA note, section "Command queue").
+Read streams are numbered 0 (LLR), 1 (soft buffer), 2 (encoder input) and
+write streams 0 (soft buffer), 1 (decoded bits), 2 (encoder output) in the
+arrays below.
 
 Read stream ``r``:
 

@@ -1129,8 +1129,8 @@ module tb_stn_dma;
     end_test("largest_command");
   endtask
 
-  // The first burst of a command that finds its stream empty is on the bus in the cycle after
-  // the command is accepted (DMA note, section "Read path")
+  // The first burst of a command that finds its stream empty is on the bus two cycles after the
+  // command is accepted (DMA note, section "Read path")
   task automatic test_first_burst();
     bit ok;
     rd_cmd_t first;
@@ -1144,9 +1144,9 @@ module tb_stn_dma;
     check_all_clean();
     check(model.ar_log[RD_ID[0]].size() == 1, "read bursts missing");
     if (model.ar_log[RD_ID[0]].size() != 0) begin
-      check(model.ar_log[RD_ID[0]][0].accept_cycle == first.accept_cycle + 1, $sformatf(
+      check(model.ar_log[RD_ID[0]][0].accept_cycle == first.accept_cycle + 2, $sformatf(
             "command taken at edge %0d, its burst taken on AR at edge %0d, expected %0d",
-            first.accept_cycle, model.ar_log[RD_ID[0]][0].accept_cycle, first.accept_cycle + 1));
+            first.accept_cycle, model.ar_log[RD_ID[0]][0].accept_cycle, first.accept_cycle + 2));
     end
     end_test("first_burst");
   endtask
