@@ -336,6 +336,296 @@ A stage decided in an earlier half-iteration skips both the write and the read
 of its forward metrics, and a stage accepted in this half-iteration skips both
 as well.
 
+Radix-4 decoding
+----------------
+
+This section defines the radix-4 mode of the reference model, in which each
+constituent decoder runs on two radix-4 engines that take two trellis stages
+per step. The engines of the block are radix-2. Everything that this section
+does not restate follows the sections above: the conventions, modular
+metrics, ``maxs`` with the table ``T`` in log-MAP mode and plain ``max`` in
+max-log mode, branch metrics with the limit of 88, the extrinsic and hard
+decision of each bit, the constituent decoders, the tail vector and stopping.
+
+Without early state decision the mode gives the same extrinsics, hard
+decisions and changed flags as the radix-2 sections run with two segments of
+``W = K / 2``. Only the stored backward metrics and the normalization terms
+differ, because one term is subtracted per radix-4 step.
+
+Segments, windows and steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The K stages of a decoder are split into two segments of ``W = K / 2``
+stages, and engine ``t`` (0 or 1) owns stages ``tW`` to ``tW + W - 1``. K is a
+multiple of 8, so W is a multiple of 4. Windows are cut as in section
+"Segments and windows", ``NW = ceil(W / 32)`` windows of 32 stages with a
+partial last one, so every window starts at an even stage and holds an even
+number of stages. At K = 40 (W = 20) each segment is one window of 20 stages.
+
+A radix-4 step ``k`` (``k`` even) covers stages ``k`` and ``k + 1``. The
+forward recursion of engine ``t`` makes the steps ``k = tW, tW + 2, ...,
+tW + W - 2`` and ends with ``alpha_{tW+W}``. The backward recursion runs each
+window from its last step down to its first. Forward and backward metrics of
+the recursions exist at even stages only.
+
+Paths of a radix-4 step
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Bit ``i`` of a state is written ``s[i] = (s >> i) & 1``, so ``s[2]`` is r1
+and ``s[0]`` is r3. Four paths enter state ``s`` at stage ``k + 2``, numbered
+``m = 0`` to 3:
+
+* the path leaves ``p_m = 4*s[0] + m`` at stage ``k``,
+* it passes through ``q = 2*(s & 3) + (m >> 1)`` at stage ``k + 1``,
+* its inputs are ``u_k = s[1] ^ p_m[1] ^ p_m[0]`` and
+  ``u_{k+1} = s[2] ^ p_m[2] ^ p_m[1]``.
+
+Paths 0 and 1 share the state ``q`` at stage ``k + 1``, and so do paths 2
+and 3. Within each such pair the first path leaves the state with ``r3 = 0``,
+which is the order of section "Conventions". The table gives ``p_m``, ``q``
+and ``u_k u_{k+1}`` for every path.
+
+=======  ===========  ===========  ===========  ===========
+``s``    ``m = 0``    ``m = 1``    ``m = 2``    ``m = 3``
+=======  ===========  ===========  ===========  ===========
+0        0, 0, 00     1, 0, 10     2, 1, 11     3, 1, 01
+1        4, 2, 01     5, 2, 11     6, 3, 10     7, 3, 00
+2        0, 4, 10     1, 4, 00     2, 5, 01     3, 5, 11
+3        4, 6, 11     5, 6, 01     6, 7, 00     7, 7, 10
+4        0, 0, 01     1, 0, 11     2, 1, 10     3, 1, 00
+5        4, 2, 00     5, 2, 10     6, 3, 11     7, 3, 01
+6        0, 4, 11     1, 4, 01     2, 5, 00     3, 5, 10
+7        4, 6, 10     5, 6, 00     6, 7, 01     7, 7, 11
+=======  ===========  ===========  ===========  ===========
+
+The pair metric of a path is the sum of the radix-2 branch metrics of its two
+stages, ``Gamma_k(p, u_k, u_{k+1}) = gamma_k(p, u_k) + gamma_{k+1}(q,
+u_{k+1})``. It is exact and lies in [-238, 238].
+
+Forward step
+~~~~~~~~~~~~
+
+For every state ``s`` at stage ``k + 2``, with ``v_m = alpha_k(p_m) +
+Gamma_k`` of path ``m``, all modulo 1,024:
+
+* ``c(s) = maxs(maxs(v_0, v_1), maxs(v_2, v_3))``
+* ``n_k = max8(c(0), ..., c(7))``, the tree of section "Modular metrics"
+* ``alpha_{k+2}(s) = c(s) - n_k``
+
+The inner ``maxs`` compare the two branches of stage ``k`` that enter
+``q``, and the outer one compares the two branches of stage ``k + 1`` that
+enter ``s``. Because ``maxs(x, y) + z = maxs(x + z, y + z)`` holds exactly
+(the correction and the tie rule depend on the difference only),
+``c(s)`` equals two radix-2 forward steps without the normalization between
+them, and ``alpha_{k+2}`` equals the radix-2 forward metric of stage
+``k + 2``.
+
+Backward step
+~~~~~~~~~~~~~
+
+The four paths that leave state ``p`` at stage ``k`` are numbered by their
+inputs, ``w_{2a+b}`` for ``u_k = a`` and ``u_{k+1} = b``. Path ``(a, b)``
+ends in ``4*(b ^ p[2] ^ p[1]) + 2*(a ^ p[1] ^ p[0]) + p[2]`` at stage
+``k + 2``, and ``w_{2a+b} = beta_{k+2}(end state) + Gamma_k(p, a, b)``:
+
+* ``beta_k(p) = maxs(maxs(w_0, w_1), maxs(w_2, w_3)) - n_k``
+
+The inner ``maxs`` are the radix-2 backward comparisons of stage ``k + 1``
+(input 0 first) and the outer one that of stage ``k``. The backward unit
+subtracts the ``n_k`` of the forward step from stage ``k``, one term per
+radix-4 step.
+
+Bit LLRs of a pair
+~~~~~~~~~~~~~~~~~~
+
+The two bits of step ``k`` use the metrics of the odd stage ``k + 1``, each
+formed by one radix-2 step outside the recursions:
+
+* ``A_k`` is the stage-``k`` vector of the backward unit, ``alpha_k``
+  without early state decision (section "Forward metrics with radix-4 steps"
+  gives it with decisions),
+* ``c1(s')`` is the radix-2 forward candidate of section "Forward
+  recursion" on ``A_k``, and ``alpha_{k+1}(s') = c1(s') - max(c1(0), ...,
+  c1(7))``, computed with exact signed comparisons like the extrinsic sums,
+* ``beta_{k+1}(s)`` is the radix-2 backward candidate of section "Backward
+  recursion" on ``beta_{k+2}``, modulo 1,024, with no term subtracted.
+
+Stage ``k + 1`` then takes its extrinsic, hard decision and changed flag as in
+section "Extrinsic and hard decision" from ``alpha_{k+1}`` and
+``beta_{k+2}``, and stage ``k`` from ``A_k`` and ``beta_{k+1}``. The
+backward metrics enter only relative to state 0, so ``beta_{k+1}`` needs no
+normalization. ``alpha_{k+1}`` lies in [-494, 0] (section "Metric range with
+radix-4 steps"). The extrinsic scaling of max-log mode, the saturation to
+[-127, 127], the hard decision ``h = (G + Le < 0)`` and the words written are
+those of the radix-2 sections, for each bit on its own.
+
+Start vectors
+~~~~~~~~~~~~~
+
+"Previous" and "first" have the meaning of section "Segments and windows".
+The boundary values below are stored exactly as the recursions produced them.
+
+============================== ================================= ===============================
+start vector                   first half-iteration of decoder   later half-iterations
+============================== ================================= ===============================
+``alpha_0``, engine 0          ``(0, -F, ..., -F)``, F = 128     same
+``alpha_W``, engine 1          all zero                          previous ``alpha_W`` of engine 0
+``beta`` after window w,       all zero                          previous ``beta_{tW + 32(w+1)}``
+w < NW - 1                                                       of engine t
+``beta_W``, engine 0           all zero                          previous ``beta_W`` of engine 1
+``beta_K``, engine 1           tail vector                       tail vector
+============================== ================================= ===============================
+
+``alpha_W`` of engine 0 is the last vector of its forward recursion, and
+``beta_W`` of engine 1 is the last vector of the backward recursion of its
+first window. The tail vector is formed once per job and decoder by the
+radix-2 rule of section "Tail vector" over the three tail stages. The start
+vector of engine 0 is the one of the radix-2 sections, since F = 128.
+
+Metric range with radix-4 steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The limits stay as in the radix-2 sections: channel values in [-31, 31],
+a-priori values in [-127, 127] and ``G = sat(Ls + La, 88)``. We now show that
+every modular comparison of the radix-4 steps stays below 512 with these
+limits.
+
+Every comparison of a radix-4 step is a radix-2 comparison, and so are those
+of ``beta_{k+1}``. It therefore suffices to bound the difference of the two
+branch candidates of a radix-2 step. We write ``L = 31`` for the parity
+limit and ``D = 88 + L = 119`` for the largest difference of two branch
+metrics of one stage.
+
+* Forward. The two branches entering a state come from states that differ
+  in r3 alone, and they differ in input and in parity, so their branch
+  metrics differ by at most D. Traced back three stages, the metrics of the
+  two states are ``maxs`` trees over the same eight states. The two paths
+  from any one of these states differ in input and parity at the first
+  stage (at most D), in parity alone at the second (at most L) and in input
+  alone at the third (at most 88). ``maxs`` lies between ``max`` and
+  ``max + 3``, so the three levels add at most 9. The compared difference is
+  at most ``D + L + 88 + 9 + D = 366``, and 357 in max-log mode.
+* Backward. The two branches leaving a state end in states that differ in r1
+  alone. Followed ahead, their paths differ in parity alone, input alone and
+  then both, which gives the same bound of 366.
+* Normalization. ``max8`` compares any two states. Every state reaches every
+  other in three stages, so their spread is at most ``3D + 9 = 366``.
+
+Within three stages of a start vector, the start vector's own differences
+replace the missing stages. A vector that a recursion produced (the received
+``alpha_W``, a stored boundary ``beta``) carries the bound of the stages
+behind it, and the all-zero vector has no spread. The tail vector differs by
+at most 124 between states that differ in r1, which gives at most 243 at
+stage K - 1. Engine 0's start vector differs by F between state 0 and every
+other state. Its comparisons are then at most ``F + D`` at stage 0,
+``F + 2*88 + L + 3`` at stage 1 and ``F + 2D + 6`` at stage 2, and the
+spread at stage 2 is at most ``F + 2D + 6`` as well. The loops are exact when
+``F + 2D + 6 <= 511``, that is ``F <= 505 - 2D = 267``. With F = 128 the
+largest bound in the recursions is 372.
+
+The odd-stage vector ``alpha_{k+1}`` is computed exactly, so it needs no
+modular margin. Its spread is at most the spread of the radix-2 metric of
+stage ``k + 1`` plus F, because ``A_k`` lies between ``alpha_k - F`` and
+``alpha_k`` (or is the implied vector, whose spread is F), which gives
+``366 + 128 = 494``.
+
+A channel value of -32 would raise every bound by at most 3. The
+systematic limit stays at 88, so the branch metrics are those of the radix-2
+sections.
+
+Early state decision with radix-4 steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Early state decision is enabled, thresholded and started as in section
+"Early state decision", and the rules there hold except where this section
+states otherwise. Decided states ``D_k`` exist for even stages only.
+
+Engine ``t`` decides only the even stages ``tW + 2`` to ``tW + W - 2``, its
+decision stages. The first stage of a segment and every odd stage are never
+decided, so decided states of the two segments are at least four stages
+apart, and any two states four stages apart are joined by a path. At K = 40
+the decision stages of a segment are its local stages 2, 4, ..., 18.
+
+The possible set ``P_k`` of an even stage ``k`` is the AND of ``F_2(D_{k-2})``
+and ``B_2(D_{k+2})`` over those of stages ``k - 2`` and ``k + 2`` that are
+decision stages of the same engine and are decided. Stage ``k - 2`` counts
+when it was decided in an earlier half-iteration of the decoder or accepted
+earlier in this one, and stage ``k + 2`` only with decisions of earlier
+half-iterations. A stage that is not decided adds no term, and with no term
+``P_k`` holds all eight states. ``F_2`` and ``B_2`` are the two-step sets of
+section "Stages and decided states", which here span one radix-4 step. In a
+half-iteration with decisions, engine 0 also counts stage 0 as a decided
+stage ``k - 2`` with ``D_0 = 0`` for ``P_2``, so ``P_2`` includes
+``F_2(0) = {0, 2, 4, 6}``. Stage 0 is not decided in any other sense. Odd
+stages have no possible set, so the stage-1 rule of section "Known start
+state" has no counterpart here.
+
+A decision stage ``k`` that is not yet decided becomes a candidate by the test
+of section "Decision" on ``alpha_k``, and it is accepted, ``D_k = c``, when
+``c`` is in ``P_k``. An accepted state is therefore reachable in one radix-4
+step from this pass's accepted decision of stage ``k - 2``, or from state 0
+at stage 0 in engine 0. The forward recursion continues with the computed
+``alpha``.
+
+Forward metrics with radix-4 steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The vector ``A_k`` that the backward unit uses at an even stage ``k`` is:
+
+* for a decided stage (decided earlier or accepted in this half-iteration),
+  the implied vector, 0 at ``D_k`` and ``-F`` at the other seven states,
+* for any other even stage, ``alpha_k(s)`` for ``s`` in ``P_k`` and
+  ``min(alpha_k(s), -F)`` for the other states.
+
+F is 128, the floor of the radix-2 sections. The odd-stage vector
+``alpha_{k+1}`` is always formed from ``A_k`` as in section "Bit LLRs of a
+pair" and is never held at the floor. F enters the recursions only through
+engine 0's start vector, which bounds it by ``F <= 505 - 2D``. As an example
+of the wrap, F = 384 with ``G = 88`` and parity 31 at stages 0 and 1 gives
+state 0 the candidates 238, -265, -353 and -296, and the outer comparison
+sees 238 - (-296) = 534.
+
+A stage decided in an earlier half-iteration skips the write and the read of
+its ``alpha`` vector, and a stage accepted in this half-iteration skips both
+as well. Odd-stage vectors are never stored.
+
+Decided pair bits
+~~~~~~~~~~~~~~~~~
+
+When even stages ``k`` and ``k + 2`` of one segment are both decided, both
+inputs of step ``k`` are decided, because the four input pairs from a state
+lead to four different states:
+
+* ``u_k = D_{k+2}[1] ^ D_k[1] ^ D_k[0]``
+* ``u_{k+1} = D_{k+2}[2] ^ D_k[2] ^ D_k[1]``
+
+Each bit is written with the precedence of section "Decided bits", on its
+own. The steps at local stages 0 and ``W - 2`` never give decided bits.
+
+Decided-state memory with radix-4 steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Engine ``t`` keeps one 4-bit entry per even stage of its segment and decoder.
+Entry ``e`` holds local stage ``2e``, with the decided flag in bit 3 and the
+state in bits 2 to 0. Word ``i`` of decoder ``d`` is a 16-bit word at address
+``384 d + i`` and holds entries ``4i`` to ``4i + 3``, entry ``e`` in bits
+``4(e mod 4) + 3`` down to ``4(e mod 4)``. A segment uses ``ceil(W / 8)``
+words per decoder, 384 at K = 6,144. Every entry that is not a decided
+decision stage, entry 0 and every entry at or beyond ``W / 2`` included, is
+written as zero.
+
+The used flags, their clearing at the start of each decoder's first
+half-iteration with decisions (``h = 2S - 1`` for decoder 1, ``h = 2S`` for
+decoder 2) and by reset, the writes and the reads follow section
+"Decided-state memory", with two additions:
+
+* no word at or beyond ``ceil(W / 8)`` is read,
+* an entry read outside the engine's decision stages (entry 0, and entries
+  at or beyond ``W / 2``) is taken as undecided, whatever the word holds.
+
+The possible set of stage ``tW + W - 2`` therefore never takes a ``B_2``
+term, and a word left by an earlier job with a larger K is never used.
+
 Stopping
 --------
 
