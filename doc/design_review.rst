@@ -214,3 +214,145 @@ runs.
        idle cycle before the next decode takes its counters. The two copies
        were made of the RTL before the engines registered their memory
        ports.
+
+Radix-4 engines
+---------------
+
+The section "Radix-4 engines" of the architecture notes was reviewed by
+three reviewers who had only the requirements and the architecture notes.
+One worked through ordinary operation, one limits, errors and mode changes,
+and one the budgets. Each finding below changed the architecture, and its
+arithmetic now stands in the decoder note, section "Radix-4 decoding".
+
+The block's engines are radix-2, so only the reference model runs the
+radix-4 arithmetic. Rows that the model can show name cases of its self-test
+(``make test-model``), written from the decoder note. Those cases had not run
+when this table was written. The other rows can only be covered by RTL, and
+their result says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 26 7 24 20 18
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+     - result
+   * - DR14
+     - Every input at its limit (systematic term 88, parity ±31). The
+       architecture bounded the four candidates of a radix-4 state by the
+       metric spread plus two branch differences, 600, above the 512 that a
+       10-bit modular comparison allows. It could not show that no
+       comparison wraps, and it proposed a systematic limit of 70, which
+       changes every branch metric of the radix-2 arithmetic.
+     - medium
+     - The max-star tree of the step compares the two stage-k branches into
+       each stage-(k + 1) state first, so every comparison is a radix-2
+       comparison. Its bound is 366 in steady state and 372 at engine 0's
+       start, and the limit of 88 stays. Worked through exactly, the four
+       candidates differ by at most 491, so no input makes the
+       architecture's comparison wrap either.
+     - ``r4_metric_range`` of ``test-model``, which checks every compared
+       difference with inputs at the limits, and the same assertion in the
+       engine
+     - model case not run when this table was written. RTL: not run, the
+       block's engines are radix-2
+   * - DR15
+     - First transmission at K = 6,144. A column of the sub-block
+       interleaver holds positions 32 apart, all of one parity, so with
+       (segment, parity) banks a column drains into two banks at two values
+       a cycle and the load grows from about 3,150 to about 6,200 cycles.
+     - high
+     - Each (segment, parity) bank of an LLR set is split into two sub-banks
+       by address bit 5, which alternates down a column, so a drain cycle
+       writes two rows in each segment.
+     - load figures of ``make test-ratedm`` against 3,200 and 4,800 cycles,
+       ``make latency``
+     - not run, the block's engines are radix-2
+   * - DR16
+     - The state-metric array of a radix-4 engine holds 2 windows x 16
+       vectors x 8 metrics x 10 bits = 2,560 bits, below the wrappers'
+       4,096-bit threshold, so it would be built from flops. The state-metric
+       SRAM counters would read 0 with early state decision on and off, and
+       the energy target could not be measured.
+     - high
+     - The array is mapped to macros whatever its size, three two-port
+       64 x 32 macros per engine.
+     - macro counts of ``make elab-prim`` and of the netlist of ``make
+       synth``, ``make energy``
+     - not run, the block's engines are radix-2
+   * - DR17
+     - K = 512. Engine 0 decides state 5 at stage 256, the first stage of
+       engine 1's segment, while engine 1 decides state 0 at stage 258 in
+       the same pass. State 5 cannot reach state 0 in two stages.
+     - medium
+     - Engine t decides only the even stages tW + 2 to tW + W - 2.
+     - ``r4_decide_stages`` of ``test-model``
+     - not run when this table was written
+   * - DR18
+     - A boundary memory of 48 vectors per decoder overflows from K = 3,136
+       (49 windows a segment). K = 6,144 needs 96 window boundaries per
+       decoder and engine.
+     - high
+     - ceil(W / 32) vectors per decoder and engine, 96 at K = 6,144 (15,360
+       bits per engine), and an assertion on the address.
+     - the address assertion of the boundary memory in the engine tests at
+       K = 6,144
+     - not run, the block's engines are radix-2
+   * - DR19
+     - K = 6,144 followed by K = 64. The possible set of stage K - 2 reads
+       the entry of stage K, which lies beyond engine 1's segment and still
+       holds a decision of the earlier job.
+     - medium
+     - Entries outside the engine's decision stages are taken as undecided,
+       and no word at or beyond ceil(W / 8) is read.
+     - ``r4_read_ahead`` of ``test-model``
+     - not run when this table was written
+   * - DR20
+     - Start iteration 2. If the decided-state memory is cleared in the
+       first half-iteration of the job, which makes no decisions, the first
+       later pass that reads it can take words that no pass of this job
+       wrote.
+     - medium
+     - The used flags of a decoder are cleared at its first half-iteration
+       with decisions, as for the radix-2 engines.
+     - ``r4_clear_start`` of ``test-model``
+     - not run when this table was written
+   * - DR21
+     - The budget of W + 64 cycles per half-iteration gives 3,136 cycles at
+       K = 6,144 with W = K / 2, and 12 half-iterations (37,632 cycles)
+       exceed the 26,000-cycle target on paper.
+     - low
+     - A radix-4 half-iteration is budgeted at K / 4 + 64 cycles, 1,600 at
+       K = 6,144 and 19,200 for 12 half-iterations.
+     - ``make latency``
+     - not run, the block's engines are radix-2
+   * - DR22
+     - The margin that the forward and backward radix-4 loops must keep at
+       64 MHz was not stated.
+     - low
+     - At least 3.5 ns of slow-corner slack before layout, and no negative
+       slack after routing.
+     - ``make timing``, ``make pnr``
+     - not run, the block's engines are radix-2
+   * - DR23
+     - The floor for impossible states was not derived for radix-4 steps.
+       With a floor of 384 in engine 0's start vector, systematic term 88 and
+       parity 31 at stages 0 and 1, state 0 has the candidates 238, -265,
+       -353 and -296, and the outer comparison sees 534, which wraps.
+     - medium
+     - F <= 505 - 2D with D = 119, and F = 128, the value of the radix-2
+       arithmetic.
+     - ``r4_floor`` of ``test-model``
+     - not run when this table was written
+   * - DR24
+     - A read of the alpha array with more cycles of delay than its write
+       lets the forward unit's first writes into one half of the array land
+       before the backward unit's last reads of the window stored there.
+     - low
+     - The read delay is no greater than the write delay, asserted in the
+       engine.
+     - that assertion in the engine tests
+     - not run, the block's engines are radix-2
