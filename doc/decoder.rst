@@ -342,10 +342,11 @@ Radix-4 decoding
 This section defines the radix-4 mode of the reference model, in which each
 constituent decoder runs on two radix-4 engines that take two trellis stages
 per step. The engines of the block are radix-2. Everything that this section
-does not restate follows the sections above: the conventions, modular
-metrics, ``maxs`` with the table ``T`` in log-MAP mode and plain ``max`` in
-max-log mode, branch metrics with the limit of 88, the extrinsic and hard
-decision of each bit, the constituent decoders, the tail vector and stopping.
+does not restate follows the other sections of this note: the conventions,
+modular metrics, ``maxs`` with the table ``T`` in log-MAP mode and plain
+``max`` in max-log mode, branch metrics with the limit of 88, the extrinsic
+and hard decision of each bit, the constituent decoders, the tail vector,
+stopping and output.
 
 Without early state decision the mode gives the same extrinsics, hard
 decisions and changed flags as the radix-2 sections run with two segments of
@@ -383,7 +384,7 @@ and ``s[0]`` is r3. Four paths enter state ``s`` at stage ``k + 2``, numbered
 Paths 0 and 1 share the state ``q`` at stage ``k + 1``, and so do paths 2
 and 3. Within each such pair the first path leaves the state with ``r3 = 0``,
 which is the order of section "Conventions". The table gives ``p_m``, ``q``
-and ``u_k u_{k+1}`` for every path.
+and the two inputs (``u_k`` first) of every path.
 
 =======  ===========  ===========  ===========  ===========
 ``s``    ``m = 0``    ``m = 1``    ``m = 2``    ``m = 3``
@@ -406,7 +407,7 @@ Forward step
 ~~~~~~~~~~~~
 
 For every state ``s`` at stage ``k + 2``, with ``v_m = alpha_k(p_m) +
-Gamma_k`` of path ``m``, all modulo 1,024:
+Gamma_k(p_m, u_k, u_{k+1})`` for the inputs of path ``m``, all modulo 1,024:
 
 * ``c(s) = maxs(maxs(v_0, v_1), maxs(v_2, v_3))``
 * ``n_k = max8(c(0), ..., c(7))``, the tree of section "Modular metrics"
@@ -417,8 +418,8 @@ The inner ``maxs`` compare the two branches of stage ``k`` that enter
 enter ``s``. Because ``maxs(x, y) + z = maxs(x + z, y + z)`` holds exactly
 (the correction and the tie rule depend on the difference only),
 ``c(s)`` equals two radix-2 forward steps without the normalization between
-them, and ``alpha_{k+2}`` equals the radix-2 forward metric of stage
-``k + 2``.
+them. From the same ``alpha_k``, ``alpha_{k+2}`` is therefore the vector that
+two radix-2 steps give.
 
 Backward step
 ~~~~~~~~~~~~~
@@ -524,10 +525,10 @@ spread at stage 2 is at most ``F + 2D + 6`` as well. The loops are exact when
 largest bound in the recursions is 372.
 
 The odd-stage vector ``alpha_{k+1}`` is computed exactly, so it needs no
-modular margin. Its spread is at most the spread of the radix-2 metric of
-stage ``k + 1`` plus F, because ``A_k`` lies between ``alpha_k - F`` and
-``alpha_k`` (or is the implied vector, whose spread is F), which gives
-``366 + 128 = 494``.
+modular margin. ``A_k`` lies between ``alpha_k - F`` and ``alpha_k``, so
+the spread of ``c1`` is at most that of the radix-2 metric of stage
+``k + 1`` plus F, ``366 + 128 = 494``. The implied vector of a decided stage
+has a spread of F, which gives at most ``F + D + 3 = 250``.
 
 A channel value of -32 would raise every bound by at most 3. The
 systematic limit stays at 88, so the branch metrics are those of the radix-2

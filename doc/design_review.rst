@@ -221,14 +221,15 @@ Radix-4 engines
 The section "Radix-4 engines" of the architecture notes was reviewed by
 three reviewers who had only the requirements and the architecture notes.
 One worked through ordinary operation, one limits, errors and mode changes,
-and one the budgets. Each finding below changed the architecture, and its
-arithmetic now stands in the decoder note, section "Radix-4 decoding".
+and one the budgets. Each finding below changed the architecture. The
+radix-4 arithmetic that came out of it is written in the decoder note,
+section "Radix-4 decoding".
 
 The block's engines are radix-2, so only the reference model runs the
-radix-4 arithmetic. Rows that the model can show name cases of its self-test
-(``make test-model``), written from the decoder note. Those cases had not run
-when this table was written. The other rows can only be covered by RTL, and
-their result says so.
+radix-4 arithmetic. Rows whose fault the model can show name cases of its
+self-test (``make test-model``), written from the decoder note. Those cases
+had not run when this table was written. The other rows can only be covered
+by RTL, and their result says so.
 
 .. list-table::
    :header-rows: 1
