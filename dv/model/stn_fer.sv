@@ -21,6 +21,8 @@ module stn_fer;
     int            list_errors;
     int            no_exchange;
     int            windows;
+    int            radix;
+    int            engines;
     real           start;
     real           step;
     real           es_n0_db;
@@ -66,8 +68,11 @@ module stn_fer;
     if (!$value$plusargs("FER_ESD_START=%d", esd_start)) esd_start = 1;
     if (!$value$plusargs("FER_LIST_ERRORS=%d", list_errors)) list_errors = 0;
     if (!$value$plusargs("FER_ESD_NO_EXCHANGE=%d", no_exchange)) no_exchange = 0;
+    if (!$value$plusargs("FER_RADIX=%d", radix)) radix = 2;
+    if (radix != 2 && radix != 4) $fatal(1, "stn_fer: radix %0d", radix);
     stn_turbo_model::no_exchange = (no_exchange != 0);
-    windows = (k / 4 + WIN_LEN - 1) / WIN_LEN;
+    engines = (radix == 4) ? 2 : 4;
+    windows = (k / engines + WIN_LEN - 1) / WIN_LEN;
 
     // rate 1/3 over the whole circular buffer, CRC24A
     d = '0;
@@ -110,7 +115,7 @@ module stn_fer;
         stn_rm_model::recover(k, 0, int'(d.e), int'(d.ncb), 0, std_perm, llr, no_soft_buffer,
                               d0, d1, d2, soft_buffer);
         trace = new();
-        stn_turbo_model::decode(d, d0, d1, d2, hard, stop, crc, used, trace);
+        stn_turbo_model::decode(d, d0, d1, d2, hard, stop, crc, used, trace, radix == 4);
         stn_turbo_model::pack(k, 0, hard, decoded);
         stn_turbo_model::pack(k, 0, c, sent);
         foreach (sent[i]) begin
@@ -123,10 +128,10 @@ module stn_fer;
         half_iters += used;
 
         // FORWARD-METRIC, DECIDED-STATE AND BOUNDARY ACCESSES
-        // A stage whose alpha is kept costs one write and one read of the array.
+        // An alpha vector that is kept costs one write and one read of the array.
         foreach (trace.half[i]) begin
-          boundary += longint'(4 * (windows - 1));
-          if (trace.half[i].h >= 3) boundary += longint'(4 * (windows - 1));
+          boundary += longint'(engines * (windows - 1));
+          if (trace.half[i].h >= 3) boundary += longint'(engines * (windows - 1));
           for (int t = 0; t < 4; t++) begin
             metric_writes += longint'(trace.half[i].metric_stages[t]);
             metric_reads += longint'(trace.half[i].metric_stages[t]);

@@ -148,30 +148,34 @@ class stn_access_model;
     return (4 - f / w) * nw - (f % w) / 32;
   endfunction
 
-  // Accesses of half-iteration h by class, without its CRC sweep
+  // Accesses of half-iteration h by class, without its CRC sweep. With radix-4 steps
+  // decided counts even stages, and the two engines store alpha once per step.
   static function void half_iteration(desc_t d, int h, int decided, int words_read, int words_gained,
-      bit sweep, ref longint unsigned access[ACC_COUNTERS]);
+      bit sweep, ref longint unsigned access[ACC_COUNTERS], input bit radix4 = 1'b0);
     longint k;
     longint nw;
+    longint engines;
     int start;
     k = longint'(d.k);
-    nw = (k / 4 + 31) / 32;
+    engines = radix4 ? 2 : 4;
+    nw = (k / engines + 31) / 32;
     start = (d.esd_en && d.esd_start != 0) ? int'(d.esd_start) : 0;
     access[ACC_LLR_RD] += (h % 2 == 1) ? k : 2 * k;
     access[ACC_EXTR_RD] += (h == 1) ? 0 : k;
     access[ACC_EXTR_WR] += k;
-    access[ACC_METRIC_RD] += k - longint'(decided);
-    access[ACC_METRIC_WR] += k - longint'(decided);
+    access[ACC_METRIC_RD] += (radix4 ? k / 2 : k) - longint'(decided);
+    access[ACC_METRIC_WR] += (radix4 ? k / 2 : k) - longint'(decided);
     if (start != 0 && h >= 2 * start + 1) access[ACC_DECIDED_RD] += longint'(words_read);
     if (start != 0 && h >= 2 * start - 1) access[ACC_DECIDED_WR] += longint'(words_gained);
-    access[ACC_BOUNDARY] += 4 * (nw - 1);
-    if (h >= 3) access[ACC_BOUNDARY] += 4 * (nw - 1);
+    access[ACC_BOUNDARY] += engines * (nw - 1);
+    if (h >= 3) access[ACC_BOUNDARY] += engines * (nw - 1);
     access[ACC_HARD] += k;
     if (sweep && d.crc_len != 0) access[ACC_HARD] += longint'(sweep_words(int'(k), int'(d.f)));
   endfunction
 
   // Counters 0 to 9 and the bound of counter 10 of a decoded job
-  static function void predict(desc_t d, int walk_count, stn_decode_trace trace, stn_job_result result);
+  static function void predict(desc_t d, int walk_count, stn_decode_trace trace, stn_job_result result,
+      bit radix4 = 1'b0);
     longint unsigned dropped[ACC_COUNTERS];
     stn_half_record  record;
     int              decided;
@@ -186,12 +190,13 @@ class stn_access_model;
       decided = 0;
       read = 0;
       gained = 0;
+      decided = radix4 ? int'(d.k) / 2 : int'(d.k);
       for (int t = 0; t < 4; t++) begin
-        decided += int'(d.k) / 4 - record.metric_stages[t];
+        decided -= record.metric_stages[t];
         read += record.dstate_reads[t];
         gained += record.dstate_writes[t];
       end
-      half_iteration(d, record.h, decided, read, gained, 1'b1, result.access);
+      half_iteration(d, record.h, decided, read, gained, 1'b1, result.access, radix4);
     end
     result.access[ACC_HARD] += longint'(sweep_words(int'(d.k), int'(d.f)));
 
@@ -200,8 +205,13 @@ class stn_access_model;
     h_last = trace.half.size();
     if (result.stop == STOP_CRC && h_last < 2 * int'(d.iter_limit) && !trace.sign_holds) begin
       foreach (dropped[m]) dropped[m] = 0;
-      u = (int'(d.k) / 4 + DSTATE_PER_WORD - 1) / DSTATE_PER_WORD;
-      half_iteration(d, h_last + 1, 0, 4 * u, 4 * u, 1'b0, dropped);
+      if (radix4) begin
+        u = (int'(d.k) / 2 + 2 * DSTATE_PER_WORD - 1) / (2 * DSTATE_PER_WORD);
+        half_iteration(d, h_last + 1, 0, 2 * u, 2 * u, 1'b0, dropped, 1'b1);
+      end else begin
+        u = (int'(d.k) / 4 + DSTATE_PER_WORD - 1) / DSTATE_PER_WORD;
+        half_iteration(d, h_last + 1, 0, 4 * u, 4 * u, 1'b0, dropped);
+      end
       foreach (dropped[m]) result.dropped_max += dropped[m];
     end
   endfunction
@@ -211,7 +221,8 @@ endclass
 class stn_job_model;
   // Result of a job from its descriptor, the column table and the bytes at
   // LLR_ADDR. A HARQ job also needs the Ncb bytes at SB_IN.
-  static function stn_job_result run(desc_t d, input int perm[32], input byte llr[], input byte sb_in[] = '{});
+  static function stn_job_result run(desc_t d, input int perm[32], input byte llr[], input byte sb_in[] = '{},
+      input bit radix4 = 1'b0);
     stn_job_result result;
     status_e       status;
     byte           first_transmission[];
@@ -235,11 +246,11 @@ class stn_job_model;
     else
       stn_rm_model::recover(int'(d.k), int'(d.f), int'(d.e), int'(d.ncb), int'(d.rv), perm, llr,
                             first_transmission, d0, d1, d2, soft_buffer);
-    stn_turbo_model::decode(d, d0, d1, d2, hard, result.stop, result.crc, result.half_iters, result.trace);
+    stn_turbo_model::decode(d, d0, d1, d2, hard, result.stop, result.crc, result.half_iters, result.trace, radix4);
     stn_turbo_model::pack(int'(d.k), int'(d.f), hard, result.decoded);
     if (d.sb_write) result.sb_out = soft_buffer;
     stn_access_model::predict(d, stn_rm_model::walks(int'(d.k), int'(d.f), int'(d.e), int'(d.ncb), perm),
-                              result.trace, result);
+                              result.trace, result, radix4);
     return result;
   endfunction
 

@@ -8,6 +8,7 @@ package stn_model_pkg;
   `include "stn_rm_model.svh"
   `include "stn_esd_model.svh"
   `include "stn_siso_model.svh"
+  `include "stn_siso_r4_model.svh"
   `include "stn_turbo_model.svh"
   `include "stn_job_model.svh"
   `include "stn_channel.svh"

@@ -1,6 +1,7 @@
 // CONSTITUENT DECODER
 class stn_siso_model;
   int k;
+  int segments;  // engines, each owning one segment
   int w;  // segment length
   int nw;  // windows per segment
   bit max_log;
@@ -49,14 +50,17 @@ class stn_siso_model;
   protected int accepted_at[];  // [dec][stage] pass counter of the acceptance
   protected int pass_count = 0;
 
-  function new(int k, bit max_log, int scale);
+  // A radix-2 decode of fewer segments serves the radix-4 cross-check alone.
+  function new(int k, bit max_log, int scale, int segments = 4);
     int a;
     int r1;
     int r2;
     int r3;
+    if (segments != 2 && segments != 4) $fatal(1, "stn_siso_model: %0d segments", segments);
     if (k < 4 || k % 4 != 0) $fatal(1, "stn_siso_model: K %0d is not a multiple of 4", k);
     this.k = k;
-    this.w = k / 4;
+    this.segments = segments;
+    this.w = k / segments;
     this.nw = (this.w + WIN_LEN - 1) / WIN_LEN;
     this.max_log = max_log;
     this.scale = scale;
@@ -105,7 +109,7 @@ class stn_siso_model;
     decided_bits = 0;
     flagged_kept = 0;
     for (int t = 0; t < 4; t++) begin
-      metric_stages[t] = w;
+      metric_stages[t] = (t < segments) ? w : 0;
       dstate_reads[t] = 0;
       dstate_writes[t] = 0;
       last_decided[t] = 1'b0;
@@ -219,7 +223,7 @@ class stn_siso_model;
   // thresh. first_decide marks the decoder's first half-iteration with decisions,
   // which starts from no decided state. flag_prev holds the decided flags read
   // with the a-priori, and an empty array reads as all zero.
-  function void half_iteration_esd(int dec, bit first_job, bit first_dec, bit decide, bit first_decide,
+  virtual function void half_iteration_esd(int dec, bit first_job, bit first_dec, bit decide, bit first_decide,
       int thresh, input int sys[], input int par[], input int apr[], input bit hard_prev[],
       input bit flag_prev[], input int tail[6],
       output int ext[], output bit hard[], output bit changed[], output bit flag[]);
@@ -264,7 +268,7 @@ class stn_siso_model;
     // Only words that already hold a decision of this job are read
     if (decide) begin
       foreach (word_gained[i]) word_gained[i] = 1'b0;
-      for (int t = 0; t < 4; t++) begin
+      for (int t = 0; t < segments; t++) begin
         for (int i = 0; i < words; i++) begin
           for (int stage = t * w + DSTATE_PER_WORD * i;
                stage < t * w + DSTATE_PER_WORD * (i + 1) && stage < (t + 1) * w; stage++) begin
@@ -296,7 +300,7 @@ class stn_siso_model;
     tail_vector(tail, tail_beta);
 
     // FORWARD
-    for (int t = 0; t < 4; t++) begin
+    for (int t = 0; t < segments; t++) begin
       for (int s = 0; s < 8; s++) begin
         if (t == 0) vec[s] = (s == 0) ? 0 : (MET_FLOOR & 1023);
         else if (first_dec) vec[s] = 0;
@@ -345,17 +349,17 @@ class stn_siso_model;
         norm[stage] = n;
         for (int sn = 0; sn < 8; sn++) vec[sn] = (c[sn] - n) & 1023;
       end
-      if (t < 3) for (int s = 0; s < 8; s++) new_alpha[(t + 1) * 8 + s] = vec[s];
+      if (t < segments - 1) for (int s = 0; s < 8; s++) new_alpha[(t + 1) * 8 + s] = vec[s];
     end
 
     // BACKWARD AND EXTRINSIC
-    for (int t = 0; t < 4; t++) begin
+    for (int t = 0; t < segments; t++) begin
       for (int win = 0; win < nw; win++) begin
         first = t * w + WIN_LEN * win;
         last = t * w + ((WIN_LEN * win + WIN_LEN - 1 < w - 1) ? WIN_LEN * win + WIN_LEN - 1 : w - 1);
         for (int s = 0; s < 8; s++) begin
           if (win < nw - 1) vec[s] = first_dec ? 0 : beta_store[((dec * 4 + t) * nw + win + 1) * 8 + s];
-          else if (t < 3) vec[s] = first_dec ? 0 : beta_store[((dec * 4 + t + 1) * nw) * 8 + s];
+          else if (t < segments - 1) vec[s] = first_dec ? 0 : beta_store[((dec * 4 + t + 1) * nw) * 8 + s];
           else vec[s] = tail_beta[s];
         end
         for (int stage = last; stage >= first; stage--) begin
@@ -392,7 +396,7 @@ class stn_siso_model;
     end
 
     // STATISTICS
-    for (int t = 0; t < 4; t++) begin
+    for (int t = 0; t < segments; t++) begin
       metric_stages[t] = w;
       if (!decide) continue;
       for (int stage = t * w; stage < (t + 1) * w; stage++) if (decided[dbase + stage] >= 0) metric_stages[t]--;
@@ -403,7 +407,7 @@ class stn_siso_model;
     if (decide) for (int stage = 0; stage < k; stage++) if (decided[dbase + stage] >= 0) decided_total++;
 
     // KEEP BOUNDARIES
-    for (int i = 8; i < 4 * 8; i++) alpha_store[dec * 4 * 8 + i] = new_alpha[i];
+    for (int i = 8; i < segments * 8; i++) alpha_store[dec * 4 * 8 + i] = new_alpha[i];
     for (int i = 0; i < 4 * nw * 8; i++) beta_store[dec * 4 * nw * 8 + i] = new_beta[i];
   endfunction
 
@@ -428,17 +432,25 @@ class stn_siso_model;
   // Extrinsic, hard decision and changed flag of one stage from alpha_k and beta_{k+1}
   protected function void extrinsic(int stage, input int beta_next[8], bit first_job, bit hard_prev,
       int fixed_state, bit [7:0] possible_set, output int ext, output bit hard, output bit changed);
+    int alpha[8];
+    for (int s = 0; s < 8; s++) begin
+      alpha[s] = signed10(alpha_all[stage * 8 + s]);
+      // forward metrics as the backward unit sees them under early state decision
+      if (fixed_state >= 0) alpha[s] = (s == fixed_state) ? 0 : MET_FLOOR;
+      else if (!possible_set[s] && alpha[s] > MET_FLOOR) alpha[s] = MET_FLOOR;
+    end
+    bit_llr(stage, alpha, beta_next, first_job, hard_prev, ext, hard, changed);
+  endfunction
+
+  // The same from the signed forward metrics the backward unit uses
+  protected function void bit_llr(int stage, input int alpha[8], input int beta_next[8], bit first_job,
+      bit hard_prev, output int ext, output bit hard, output bit changed);
     int lambda[2][8];
-    int alpha_s;
     int best[2];
     int le;
     for (int s = 0; s < 8; s++) begin
-      alpha_s = signed10(alpha_all[stage * 8 + s]);
-      // forward metrics as the backward unit sees them under early state decision
-      if (fixed_state >= 0) alpha_s = (s == fixed_state) ? 0 : MET_FLOOR;
-      else if (!possible_set[s] && alpha_s > MET_FLOOR) alpha_s = MET_FLOOR;
       for (int u = 0; u < 2; u++) begin
-        lambda[u][s] = alpha_s
+        lambda[u][s] = alpha[s]
                      + ((parity[s][u] == 0) ? l_par[stage] : 0)
                      + signed10(beta_next[next_state[s][u]] - beta_next[0]);
       end

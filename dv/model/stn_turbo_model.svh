@@ -45,10 +45,13 @@ class stn_turbo_model;
   static bit no_exchange = 1'b0;
 
   // Half-iterations until a stop rule holds, decisions of the last one in natural order.
-  // A trace, when given, receives one record per half-iteration.
+  // A trace, when given, receives one record per half-iteration. radix4 selects the
+  // two radix-4 engines, and segments sets the radix-2 engines (two only for the
+  // radix-4 cross-check).
   static function void decode(desc_t d, input int d0[], input int d1[], input int d2[],
       output bit hard[], output stop_reason_e stop, output crc_result_e crc, output int half_iters,
-      input stn_decode_trace trace = null);
+      input stn_decode_trace trace = null, input bit radix4 = 1'b0, input int segments = 4);
+    stn_siso_r4_model siso_r4;
     stn_siso_model siso;
     bit            max_log;
     int            k;
@@ -88,7 +91,12 @@ class stn_turbo_model;
     // The mode goes through a variable because Verilator 5.052 passes the
     // comparison to the constructor without masking it to one bit.
     max_log = (d.mode == MODE_MAX_LOG);
-    siso = new(k, max_log, int'(d.ext_scale));
+    if (radix4) begin
+      siso_r4 = new(k, max_log, int'(d.ext_scale));
+      siso = siso_r4;
+    end else begin
+      siso = new(k, max_log, int'(d.ext_scale), segments);
+    end
     siso.exchange = !no_exchange;
     siso.keep_events = trace != null && trace.detail;
     interleaver = new[k];

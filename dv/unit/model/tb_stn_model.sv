@@ -1853,6 +1853,585 @@ module tb_stn_model;
     close_test("encode");
   endfunction
 
+  // RADIX-4 MODE
+  function automatic void decode_llr(desc_t d, input byte llr[], bit radix4, int segments, stn_decode_trace trace,
+      output bit hard[], output int half_iters);
+    byte          none[];
+    byte          soft_buffer[];
+    int           d0[];
+    int           d1[];
+    int           d2[];
+    stop_reason_e stop;
+    crc_result_e  crc;
+    stn_rm_model::recover(int'(d.k), int'(d.f), int'(d.e), int'(d.ncb), int'(d.rv), std_perm, llr, none,
+                          d0, d1, d2, soft_buffer);
+    stn_turbo_model::decode(d, d0, d1, d2, hard, stop, crc, half_iters, trace, radix4, segments);
+  endfunction
+
+  function automatic bit same_ints(input int a[], input int b[]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit same_bits(input bit a[], input bit b[]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Half-iteration by half-iteration equality of two traces with detail
+  function automatic bit same_traces(stn_decode_trace a, stn_decode_trace b);
+    if (a.half.size() != b.half.size()) return 1'b0;
+    foreach (a.half[i]) begin
+      if (!same_ints(a.half[i].ext, b.half[i].ext) || !same_bits(a.half[i].hard, b.half[i].hard)
+          || !same_bits(a.half[i].flag, b.half[i].flag) || a.half[i].changed_count != b.half[i].changed_count)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Without early state decision the radix-4 decode equals the radix-2 decode of two segments
+  function automatic void test_r4_cross_check();
+    desc_t           d;
+    stn_decode_trace two;
+    stn_decode_trace four;
+    stn_decode_trace quarter;
+    stn_job_result   r2;
+    stn_job_result   r4;
+    bit              c[];
+    byte             llr[];
+    bit              hard_two[];
+    bit              hard_four[];
+    int              half_two;
+    int              half_four;
+    int              nw;
+    int              h;
+    int              differs_from_four;
+    byte             sent[];
+    int              sizes[5] = '{40, 64, 512, 1056, 6144};
+    real             points[5] = '{-1.0, -1.0, -3.0, -4.0, -4.3};
+    differs_from_four = 0;
+    foreach (sizes[i]) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        for (int late = 0; late < 2; late++) begin
+          d = full_rate_desc(sizes[i], mode == 1, 4, 1'b0, 0);
+          if (late != 0) begin
+            d.esd_en = 1'b1;
+            d.esd_start = ITER_W'(5);
+            d.esd_threshold = 8'd3;
+          end
+          seeded_job(d, points[i], 4000 + 10 * i + mode, c, llr);
+          two = new();
+          two.detail = 1'b1;
+          four = new();
+          four.detail = 1'b1;
+          decode_llr(d, llr, 1'b0, 2, two, hard_two, half_two);
+          decode_llr(d, llr, 1'b1, 2, four, hard_four, half_four);
+          expect_true(half_two == half_four && same_bits(hard_two, hard_four) && same_traces(two, four),
+                      $sformatf("K %0d mode %0d esd %0d: radix-4 differs from radix-2 with two segments",
+                                sizes[i], mode, late));
+          if (late == 0) begin
+            quarter = new();
+            quarter.detail = 1'b1;
+            decode_llr(d, llr, 1'b0, 4, quarter, hard_two, half_two);
+            if (!same_traces(quarter, four)) differs_from_four++;
+          end
+        end
+
+        // counters with alpha stored once per step
+        d = full_rate_desc(sizes[i], mode == 1, 3, 1'b0, 0);
+        seeded_job(d, points[i], 4100 + 10 * i + mode, c, llr);
+        r2 = stn_job_model::run(d, std_perm, llr);
+        r4 = stn_job_model::run(d, std_perm, llr, '{}, 1'b1);
+        h = r4.half_iters;
+        nw = (sizes[i] / 2 + 31) / 32;
+        expect_true(h == 6 && r4.access[ACC_METRIC_RD] == longint'(sizes[i] / 2 * h)
+                    && r4.access[ACC_METRIC_WR] == longint'(sizes[i] / 2 * h)
+                    && r4.access[ACC_BOUNDARY] == longint'(2 * (nw - 1) * (2 * h - 2))
+                    && r4.access[ACC_DECIDED_RD] == 0 && r4.access[ACC_DECIDED_WR] == 0
+                    && r4.access[ACC_LLR_RD] == r2.access[ACC_LLR_RD] && r4.access[ACC_HARD] == r2.access[ACC_HARD]
+                    && r4.access[ACC_EXTR_RD] == r2.access[ACC_EXTR_RD],
+                    $sformatf("K %0d mode %0d radix-4 counters: metric %0d boundary %0d", sizes[i], mode,
+                              r4.access[ACC_METRIC_RD], r4.access[ACC_BOUNDARY]));
+      end
+    end
+    // four segments must give other extrinsics somewhere, or the comparison above proves nothing
+    expect_true(differs_from_four > 0, "radix-2 with four segments equals two segments in every job");
+
+    // a noiseless block decodes by CRC within two half-iterations
+    foreach (sizes[i]) begin
+      d = full_rate_desc(sizes[i], 1'b0, 4, 1'b1, 0);
+      transmit(d, NOISELESS, 1, c, llr);
+      stn_turbo_model::pack(sizes[i], 0, c, sent);
+      r4 = stn_job_model::run(d, std_perm, llr, '{}, 1'b1);
+      expect_true(r4.stop == STOP_CRC && r4.half_iters <= 2 && same_bytes(r4.decoded, sent),
+                  $sformatf("K %0d noiseless radix-4: %s", sizes[i], r4.describe()));
+    end
+    close_test("r4_cross_check");
+  endfunction
+
+  // Half-iterations of one radix-4 object on inputs at their limits, the
+  // decoders alternating as in a job
+  function automatic void r4_limit_passes(stn_siso_r4_model siso, stn_rng rng, int passes, int pattern);
+    int  k;
+    int  sys[];
+    int  par[];
+    int  apr[];
+    bit  hard_prev[];
+    bit  none[];
+    int  tail[6];
+    int  ext[];
+    bit  hard[];
+    bit  changed[];
+    bit  flag[];
+    k = siso.k;
+    sys = new[k];
+    par = new[k];
+    apr = new[k];
+    hard_prev = new[k];
+    for (int pass = 0; pass < passes; pass++) begin
+      for (int j = 0; j < k; j++) begin
+        case (pattern)
+          0: begin  // random signs
+            sys[j] = (rng.next32() & 1) != 0 ? CH_MAX : -CH_MAX;
+            par[j] = (rng.next32() & 1) != 0 ? CH_MAX : -CH_MAX;
+            apr[j] = (rng.next32() & 1) != 0 ? EXT_MAX : -EXT_MAX;
+          end
+          1: begin  // systematic term at +88 or -88 in runs, parity random
+            sys[j] = ((j / (1 + pass)) % 3 == 0) ? -CH_MAX : CH_MAX;
+            apr[j] = (sys[j] > 0) ? EXT_MAX : -EXT_MAX;
+            par[j] = (rng.next32() & 1) != 0 ? CH_MAX : -CH_MAX;
+          end
+          default: begin  // a-priori against the channel
+            sys[j] = (rng.next32() & 1) != 0 ? CH_MAX : -CH_MAX;
+            apr[j] = (sys[j] > 0) ? -EXT_MAX : EXT_MAX;
+            par[j] = (j % 2 == 0) ? CH_MAX : -CH_MAX;
+          end
+        endcase
+      end
+      foreach (tail[i]) tail[i] = (rng.next32() & 1) != 0 ? CH_MAX : -CH_MAX;
+      siso.half_iteration_esd(pass % 2, pass == 0, pass < 2, 1'b0, 1'b0, 0, sys, par, apr, hard_prev, none, tail,
+                              ext, hard, changed, flag);
+    end
+  endfunction
+
+  // Every compared difference of the recursions, checked by the model's own assertion
+  function automatic void test_r4_metric_range();
+    stn_siso_r4_model siso;
+    stn_rng           rng;
+    int               largest[2];
+    int               sizes[3] = '{40, 512, 6144};
+    rng = new(64'd4242);
+    for (int mode = 0; mode < 2; mode++) begin
+      stn_siso_r4_model::max_difference = 0;
+      foreach (sizes[i]) begin
+        for (int pattern = 0; pattern < 3; pattern++) begin
+          siso = new(sizes[i], mode == 1, mode ? 11 : 16);
+          r4_limit_passes(siso, rng, (sizes[i] == 6144) ? 6 : 16, pattern);
+        end
+      end
+      largest[mode] = stn_siso_r4_model::max_difference;
+      // the decoder note bounds the recursions by 372 with F = 128
+      expect_true(largest[mode] < 512 && largest[mode] <= 372,
+                  $sformatf("mode %0d: largest compared difference %0d", mode, largest[mode]));
+    end
+    $display("  largest compared difference: log-MAP %0d, max-log %0d", largest[0], largest[1]);
+    close_test("r4_metric_range");
+  endfunction
+
+  // Engine 0's start vector with the strongest inputs at stages 0 to 3, every
+  // other input zero, so the largest difference arises at the segment start
+  function automatic void test_r4_floor();
+    stn_siso_r4_model siso;
+    int               sys[];
+    int               par[];
+    int               apr[];
+    bit               hard_prev[];
+    bit               none[];
+    int               tail[6];
+    int               ext[];
+    bit               hard[];
+    bit               changed[];
+    bit               flag[];
+    int               largest;
+    int               worst;
+    worst = 0;
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int combo = 0; combo < 256; combo++) begin
+        siso = new(64, mode == 1, mode ? 11 : 16);
+        sys = new[64];
+        par = new[64];
+        apr = new[64];
+        hard_prev = new[64];
+        tail = '{default: 0};
+        for (int j = 0; j < 4; j++) begin
+          sys[j] = combo[2 * j] ? -CH_MAX : CH_MAX;
+          apr[j] = combo[2 * j] ? -EXT_MAX : EXT_MAX;
+          par[j] = combo[2 * j + 1] ? -CH_MAX : CH_MAX;
+        end
+        stn_siso_r4_model::max_difference = 0;
+        siso.half_iteration_esd(0, 1'b0, 1'b1, 1'b0, 1'b0, 0, sys, par, apr, hard_prev, none, tail,
+                                ext, hard, changed, flag);
+        largest = stn_siso_r4_model::max_difference;
+        if (largest > worst) worst = largest;
+        // F + 2D + 6 with F = 128 and D = 119
+        expect_true(largest < 512 && largest <= 372,
+                    $sformatf("mode %0d inputs %02h: compared difference %0d at engine 0's start", mode, combo, largest));
+      end
+    end
+    $display("  largest compared difference at engine 0's start: %0d", worst);
+    close_test("r4_floor");
+  endfunction
+
+  function automatic int r4_segment_w(int k);
+    return k / 2;
+  endfunction
+
+  // Decisions at even stages tW + 2 to tW + W - 2 only, joined through the trellis
+  function automatic void test_r4_decide_stages();
+    desc_t           d;
+    stn_decode_trace trace;
+    bit              c[];
+    byte             llr[];
+    bit              hard[];
+    byte             sent[];
+    byte             decoded[];
+    int              half_iters;
+    int              k;
+    int              w;
+    int              t;
+    int              local_index;
+    int              ends[2][2];
+    int              u[2];
+    int              position;
+    int              right;
+    int              wrong;
+    int              last;
+    int              states[4];
+    int              interleaver[];
+    int              sizes[2] = '{512, 40};
+    real             points[2] = '{-1.0, 1.0};
+    foreach (sizes[i]) begin
+      k = sizes[i];
+      w = r4_segment_w(k);
+      interleaver = new[k];
+      for (int j = 0; j < k; j++) interleaver[j] = stn_qpp_table::pi(k, stn_qpp_table::f1_for(k), stn_qpp_table::f2_for(k), j);
+      ends = '{default: 0};
+      right = 0;
+      wrong = 0;
+      for (int mode = 0; mode < 2; mode++) begin
+        for (int thresh = 0; thresh < 2; thresh++) begin
+          d = full_rate_desc(k, mode == 1, 3, 1'b0, 0);
+          d.esd_en = 1'b1;
+          d.esd_start = 1;
+          d.esd_threshold = thresh ? 8'd40 : 8'd16;
+          seeded_job(d, points[i], 5000 + 10 * i + 2 * mode + thresh, c, llr);
+          trace = new();
+          trace.detail = 1'b1;
+          decode_llr(d, llr, 1'b1, 2, trace, hard, half_iters);
+          stn_turbo_model::pack(k, 0, c, sent);
+          stn_turbo_model::pack(k, 0, hard, decoded);
+          expect_true(same_bytes(sent, decoded), $sformatf("K %0d mode %0d T %0d decoded", k, mode, d.esd_threshold));
+          for (int dec = 0; dec < 2; dec++) begin
+            for (int j = 0; j < k; j++) begin
+              if (trace.decided[dec][j] < 0) continue;
+              t = j / w;
+              local_index = j - t * w;
+              expect_true(local_index % 2 == 0 && local_index >= 2 && local_index <= w - 2,
+                          $sformatf("K %0d decoder %0d decided stage %0d (engine %0d, local %0d)", k, dec + 1, j, t,
+                                    local_index));
+              if (local_index == 2) ends[t][0]++;
+              if (local_index == w - 2) ends[t][1]++;
+              if (j == 2)
+                expect_true(stn_esd_model::forward_set(0, 2)[trace.decided[dec][j]],
+                            $sformatf("K %0d stage 2 in state %0d", k, trace.decided[dec][j]));
+              if (local_index + 2 <= w - 2 && trace.decided[dec][j + 2] >= 0) begin
+                expect_true(stn_esd_model::forward_set(trace.decided[dec][j], 2)[trace.decided[dec][j + 2]],
+                            $sformatf("K %0d decoder %0d stages %0d and %0d not joined", k, dec + 1, j, j + 2));
+                // the pair bits in the words of the decoder's last pass
+                u[0] = ((trace.decided[dec][j + 2] >> 1) ^ (trace.decided[dec][j] >> 1) ^ trace.decided[dec][j]) & 1;
+                u[1] = ((trace.decided[dec][j + 2] >> 2) ^ (trace.decided[dec][j] >> 2)
+                        ^ (trace.decided[dec][j] >> 1)) & 1;
+                last = trace.half.size() - ((trace.half[trace.half.size() - 1].dec == dec) ? 1 : 2);
+                for (int e = 0; e < 2; e++) begin
+                  position = (dec == 0) ? j + e : interleaver[j + e];
+                  expect_true(trace.half[last].flag[position] && int'(trace.half[last].hard[position]) == u[e],
+                              $sformatf("K %0d decoder %0d stage %0d: decided bit %0d not in its word", k, dec + 1,
+                                        j + e, u[e]));
+                  if (u[e] == int'(c[position])) right++;
+                  else wrong++;
+                end
+              end
+            end
+          end
+
+          // the memory words hold the decided states of the last pass of each decoder
+          for (int dec = 0; dec < 2; dec++) begin
+            for (int e = 0; e < 2; e++) begin
+              for (int i = 0; i < (w + 7) / 8; i++) begin
+                stn_esd_model::unpack_word(stn_siso_r4_model::memory[e][DSTATE_WORDS * dec + i], states);
+                for (int n = 0; n < 4; n++) begin
+                  local_index = 2 * (4 * i + n);
+                  if (local_index < w && stn_siso_r4_model::used[e][DSTATE_WORDS * dec + i])
+                    expect_true(states[n] == trace.decided[dec][e * w + local_index],
+                                $sformatf("K %0d decoder %0d engine %0d entry %0d: %0d, decided %0d", k, dec + 1, e,
+                                          4 * i + n, states[n], trace.decided[dec][e * w + local_index]));
+                end
+              end
+            end
+          end
+        end
+      end
+      expect_true(ends[0][0] > 0 && ends[0][1] > 0 && ends[1][0] > 0 && ends[1][1] > 0,
+                  $sformatf("K %0d: decisions at the segment ends %0d %0d %0d %0d", k, ends[0][0], ends[0][1],
+                            ends[1][0], ends[1][1]));
+      expect_true(right > 0, $sformatf("K %0d: no decided pair bit", k));
+      $display("  K %0d: decisions at local stages 2 and W - 2 of engines 0 and 1: %0d %0d %0d %0d, pair bits %0d (%0d against the sent block)",
+               k, ends[0][0], ends[0][1], ends[1][0], ends[1][1], right + wrong, wrong);
+    end
+    close_test("r4_decide_stages");
+  endfunction
+
+  // One half-iteration h of a radix-4 job on the given object, the extrinsic
+  // memory in natural order
+  function automatic void r4_pass(stn_siso_r4_model siso, desc_t d, int h, input int d0[], input int d1[],
+      input int d2[], ref int x_ext[], ref bit x_hard[], ref bit x_flag[]);
+    int k;
+    int dec;
+    int first_with;
+    int position;
+    int sys[];
+    int par[];
+    int apr[];
+    bit hard_prev[];
+    bit flag_prev[];
+    int tail[6];
+    int ext[];
+    bit hard[];
+    bit changed[];
+    bit flag[];
+    k = int'(d.k);
+    dec = (h % 2 == 1) ? 0 : 1;
+    first_with = 2 * int'(d.esd_start) - 1;
+    sys = new[k];
+    par = new[k];
+    apr = new[k];
+    hard_prev = new[k];
+    flag_prev = new[k];
+    for (int j = 0; j < k; j++) begin
+      position = (dec == 0) ? j : stn_qpp_table::pi(k, int'(d.f1), int'(d.f2), j);
+      sys[j] = d0[position];
+      par[j] = (dec == 0) ? d1[j] : d2[j];
+      apr[j] = x_ext[position];
+      hard_prev[j] = x_hard[position];
+      flag_prev[j] = x_flag[position];
+    end
+    tail = '{d0[k + 2 * dec], d1[k + 2 * dec], d2[k + 2 * dec], d0[k + 2 * dec + 1], d1[k + 2 * dec + 1],
+             d2[k + 2 * dec + 1]};
+    siso.half_iteration_esd(dec, h == 1, h <= 2, d.esd_en && h >= first_with,
+                            d.esd_en && (h == first_with || h == first_with + 1), int'(d.esd_threshold),
+                            sys, par, apr, hard_prev, flag_prev, tail, ext, hard, changed, flag);
+    for (int j = 0; j < k; j++) begin
+      position = (dec == 0) ? j : stn_qpp_table::pi(k, int'(d.f1), int'(d.f2), j);
+      x_ext[position] = ext[j];
+      x_hard[position] = hard[j];
+      x_flag[position] = flag[j];
+    end
+  endfunction
+
+  // Six half-iterations of a job with decisions from the first. With poke set,
+  // the words that the job must never read are filled with decided entries
+  // before half-iteration 3. The extrinsic words of every pass are appended.
+  function automatic void r4_poked_job(desc_t d, input byte llr[], bit poke, stn_rng rng, output int trail[]);
+    stn_siso_r4_model siso;
+    byte              none[];
+    byte              soft_buffer[];
+    int               d0[];
+    int               d1[];
+    int               d2[];
+    int               x_ext[];
+    bit               x_hard[];
+    bit               x_flag[];
+    int               k;
+    int               w;
+    int               words;
+    int               address;
+    int               local_index;
+    int               collected[$];
+    k = int'(d.k);
+    w = k / 2;
+    words = (w + 7) / 8;
+    stn_rm_model::recover(k, 0, int'(d.e), int'(d.ncb), 0, std_perm, llr, none, d0, d1, d2, soft_buffer);
+    x_ext = new[k];
+    x_hard = new[k];
+    x_flag = new[k];
+    stn_siso_r4_model::reset_memory();
+    siso = new(k, d.mode == MODE_MAX_LOG, int'(d.ext_scale));
+    for (int h = 1; h <= 6; h++) begin
+      if (h == 3 && poke) begin
+        for (int e = 0; e < 2; e++) begin
+          for (int dec = 0; dec < 2; dec++) begin
+            for (int i = 0; i < DSTATE_WORDS; i++) begin
+              address = DSTATE_WORDS * dec + i;
+              if (i >= words) begin
+                stn_siso_r4_model::memory[e][address] = 16'(rng.next32()) | 16'h8888;
+                stn_siso_r4_model::used[e][address] = 1'b1;
+              end else if (stn_siso_r4_model::used[e][address]) begin
+                for (int n = 0; n < 4; n++) begin
+                  local_index = 2 * (4 * i + n);
+                  if (local_index < 2 || local_index > w - 2)
+                    stn_siso_r4_model::memory[e][address][4 * n +: 4] = 4'h8 | 4'(rng.next32());
+                end
+              end
+            end
+          end
+        end
+      end
+      r4_pass(siso, d, h, d0, d1, d2, x_ext, x_hard, x_flag);
+      foreach (x_ext[j]) collected.push_back(x_ext[j] * 4 + 2 * int'(x_hard[j]) + int'(x_flag[j]));
+    end
+    trail = collected;
+  endfunction
+
+  // Nothing that an earlier job left in the decided-state memory is read
+  function automatic void test_r4_read_ahead();
+    desc_t           big;
+    desc_t           d;
+    stn_decode_trace trace;
+    stn_decode_trace clean;
+    stn_rng          rng;
+    bit              c[];
+    byte             llr[];
+    byte             big_llr[];
+    bit              hard[];
+    bit              hard_clean[];
+    int              half_iters;
+    int              half_clean;
+    int              words;
+    int              index;
+    int              trail[];
+    int              trail_poked[];
+    int              sizes[2] = '{64, 40};
+    rng = new(64'd5151);
+    big = full_rate_desc(6144, 1'b0, 2, 1'b0, 0);
+    big.esd_en = 1'b1;
+    big.esd_start = 1;
+    big.esd_threshold = 8'd30;
+    seeded_job(big, -1.0, 5200, c, big_llr);
+    foreach (sizes[i]) begin
+      words = (sizes[i] / 2 + 7) / 8;
+
+      // a large job, then the small one
+      stn_siso_r4_model::reset_memory();
+      trace = new();
+      decode_llr(big, big_llr, 1'b1, 2, trace, hard, half_iters);
+      expect_true(trace.half[3].decided_total > 6144 / 8,
+                  $sformatf("K = 6,144 decided %0d stages", trace.half[3].decided_total));
+      d = full_rate_desc(sizes[i], 1'b0, 3, 1'b0, 0);
+      d.esd_en = 1'b1;
+      d.esd_start = 1;
+      d.esd_threshold = 8'd16;
+      seeded_job(d, 1.0, 5300 + i, c, llr);
+      stn_siso_r4_model::read_log.delete();
+      stn_siso_r4_model::log_reads = 1'b1;
+      trace = new();
+      trace.detail = 1'b1;
+      decode_llr(d, llr, 1'b1, 2, trace, hard, half_iters);
+      stn_siso_r4_model::log_reads = 1'b0;
+      expect_true(stn_siso_r4_model::read_log.size() > 0, $sformatf("K %0d reads no word", sizes[i]));
+      foreach (stn_siso_r4_model::read_log[n]) begin
+        index = (stn_siso_r4_model::read_log[n] % 1024) % DSTATE_WORDS;
+        expect_true(index < words, $sformatf("K %0d after K = 6,144 reads word %0d of engine %0d", sizes[i], index,
+                                             stn_siso_r4_model::read_log[n] / 1024));
+      end
+
+      // the same job after reset
+      stn_siso_r4_model::reset_memory();
+      clean = new();
+      clean.detail = 1'b1;
+      decode_llr(d, llr, 1'b1, 2, clean, hard_clean, half_clean);
+      expect_true(half_iters == half_clean && same_bits(hard, hard_clean) && same_traces(trace, clean),
+                  $sformatf("K %0d after K = 6,144 differs from the job after reset", sizes[i]));
+
+      // words beyond ceil(W / 8), and entries outside the decision stages, hold decisions
+      stn_siso_r4_model::read_log.delete();
+      stn_siso_r4_model::log_reads = 1'b1;
+      r4_poked_job(d, llr, 1'b1, rng, trail_poked);
+      stn_siso_r4_model::log_reads = 1'b0;
+      foreach (stn_siso_r4_model::read_log[n]) begin
+        index = (stn_siso_r4_model::read_log[n] % 1024) % DSTATE_WORDS;
+        expect_true(index < words, $sformatf("K %0d reads poked word %0d", sizes[i], index));
+      end
+      r4_poked_job(d, llr, 1'b0, rng, trail);
+      expect_true(same_ints(trail, trail_poked), $sformatf("K %0d: poked words or entries change the decode", sizes[i]));
+    end
+    close_test("r4_read_ahead");
+  endfunction
+
+  // Start iteration 3: each decoder clears its used flags in its own first pass with decisions
+  function automatic void test_r4_clear_start();
+    desc_t           earlier;
+    desc_t           d;
+    stn_decode_trace trace;
+    stn_decode_trace clean;
+    stn_rng          rng;
+    bit              c[];
+    byte             llr[];
+    byte             earlier_llr[];
+    bit              hard[];
+    bit              hard_clean[];
+    int              half_iters;
+    int              half_clean;
+    rng = new(64'd6161);
+    earlier = full_rate_desc(512, 1'b0, 3, 1'b0, 0);
+    earlier.esd_en = 1'b1;
+    earlier.esd_start = 1;
+    earlier.esd_threshold = 8'd16;
+    seeded_job(earlier, -1.0, 6200, c, earlier_llr);
+    d = full_rate_desc(512, 1'b0, 5, 1'b0, 0);
+    d.esd_en = 1'b1;
+    d.esd_start = 3;
+    d.esd_threshold = 8'd24;
+    seeded_job(d, -1.5, 6300, c, llr);
+
+    for (int junk = 0; junk < 2; junk++) begin
+      stn_siso_r4_model::reset_memory();
+      trace = new();
+      decode_llr(earlier, earlier_llr, 1'b1, 2, trace, hard, half_iters);
+      expect_true(trace.half[4].decided_total > 512 / 8, "the earlier job decides");
+      if (junk != 0) stn_siso_r4_model::fill_memory(rng);
+      trace = new();
+      trace.detail = 1'b1;
+      decode_llr(d, llr, 1'b1, 2, trace, hard, half_iters);
+      expect_true(half_iters == 10, $sformatf("%0d half-iterations", half_iters));
+      for (int h = 1; h <= 4; h++) begin
+        expect_true(!trace.half[h - 1].esd_active && trace.half[h - 1].dstate_reads[0] == 0
+                    && trace.half[h - 1].dstate_writes[0] == 0, $sformatf("h %0d touches the memory", h));
+      end
+      for (int h = 5; h <= 6; h++) begin
+        expect_true(trace.half[h - 1].esd_active && trace.half[h - 1].decided_new > 0,
+                    $sformatf("h %0d decides nothing", h));
+        for (int t = 0; t < 2; t++)
+          expect_true(trace.half[h - 1].dstate_reads[t] == 0,
+                      $sformatf("junk %0d: h %0d engine %0d reads %0d words in its first pass with decisions", junk,
+                                h, t, trace.half[h - 1].dstate_reads[t]));
+      end
+      for (int t = 0; t < 2; t++)
+        expect_true(trace.half[6].dstate_reads[t] == trace.half[4].dstate_writes[t],
+                    $sformatf("h 7 engine %0d reads %0d words, h 5 wrote %0d", t, trace.half[6].dstate_reads[t],
+                              trace.half[4].dstate_writes[t]));
+
+      stn_siso_r4_model::reset_memory();
+      clean = new();
+      clean.detail = 1'b1;
+      decode_llr(d, llr, 1'b1, 2, clean, hard_clean, half_clean);
+      expect_true(half_iters == half_clean && same_bits(hard, hard_clean) && same_traces(trace, clean),
+                  $sformatf("junk %0d: the job differs from the job after reset", junk));
+    end
+    close_test("r4_clear_start");
+  endfunction
+
   initial begin
     test_crc_catalogue();
     test_crc_block();
@@ -1882,6 +2461,12 @@ module tb_stn_model;
     test_counters();
     test_harq();
     test_encode();
+    test_r4_cross_check();
+    test_r4_metric_range();
+    test_r4_floor();
+    test_r4_decide_stages();
+    test_r4_read_ahead();
+    test_r4_clear_start();
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "model self-test failed");
     $finish;
