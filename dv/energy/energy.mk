@@ -37,6 +37,7 @@ ESD_STUDY_ES_N0 ?= -4.26
 ESD_STUDY_FRAMES ?= 1000
 ESD_STUDY_THRESHOLDS ?= 50 80
 ESD_STUDY_STARTS ?= 4
+ESD_STUDY_RADIX ?= 2
 ESD_STUDY_ARGS ?=
 
 .PHONY: esd-study esd-loss iter-study
@@ -45,7 +46,7 @@ esd-study: $(FER_DIR)/Vstn_fer
 	$(PYTHON) dv/energy/esd_study.py --model $< --out $(BUILD)/esd_study --name $(ESD_STUDY_NAME) \
 	  --stop $(ESD_STUDY_STOP) --limit $(ESD_STUDY_LIMIT) --sign $(ESD_STUDY_SIGN) --es-n0 $(ESD_STUDY_ES_N0) \
 	  --frames $(ESD_STUDY_FRAMES) --thresholds $(ESD_STUDY_THRESHOLDS) --starts $(ESD_STUDY_STARTS) \
-	  --jobs $(ENERGY_PARALLEL) $(ESD_STUDY_ARGS)
+	  --jobs $(ENERGY_PARALLEL) --radix $(ESD_STUDY_RADIX) $(ESD_STUDY_ARGS)
 
 # first wrong decision of every frame that the study lost at threshold ESD_LOSS_THRESH
 ESD_LOSS_THRESH ?= 50

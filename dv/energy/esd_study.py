@@ -6,7 +6,6 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 
 K = 6144
-WINDOWS = K // 4 // 32
 
 # stop rule: CRC stop, sign count
 STOPS = {
@@ -82,6 +81,7 @@ def main():
     parser.add_argument("--no-baseline", action="store_true",
                         help="take the runs without early state decision from the --add lists")
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--radix", type=int, choices=(2, 4), default=2, help="radix of the model's engines")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     if len(args.frames) not in (1, len(args.es_n0)):
@@ -107,7 +107,8 @@ def main():
                              [args.model, f"+verilator+seed+{seed}", "+verilator+quiet",
                               f"+FER_K={K}", f"+FER_FRAMES={args.chunk}", f"+FER_START={x:.2f}",
                               "+FER_POINTS=1", f"+FER_SEED={seed}", f"+FER_ITER={args.limit}",
-                              f"+FER_CRC_STOP={crc_stop}", f"+FER_SIGN={sign}", "+FER_LIST_ERRORS=1"] + esd))
+                              f"+FER_CRC_STOP={crc_stop}", f"+FER_SIGN={sign}", "+FER_LIST_ERRORS=1",
+                              f"+FER_RADIX={args.radix}"] + esd))
 
     totals = {}
     names = {setting_name(setting).replace(' ', '_'): setting for setting in settings}
@@ -140,7 +141,7 @@ def main():
 
     stop = {"crc": "CRC stop", "sign": f"sign count {sign}", "both": f"CRC stop and sign count {sign}",
             "none": "no stop"}[args.stop]
-    lines = [f"{stop}, limit {args.limit}",
+    lines = [f"{stop}, limit {args.limit}, radix-{args.radix} engines",
              "es_n0 setting frames errors FER lost gained iterations metric/bit saving "
              "metric+boundary/bit saving decided/bit"]
     losses = []

@@ -55,7 +55,7 @@ RUNS = [
 ]
 
 
-def make_jobs(model, scale, esd_args, selected, window=None):
+def make_jobs(model, scale, esd_args, selected, window=None, radix=2):
     jobs = []
     seed = 1
     seeds = {}
@@ -78,7 +78,7 @@ def make_jobs(model, scale, esd_args, selected, window=None):
                 else:
                     command = [model, f"+verilator+seed+{job_seed}", "+verilator+quiet",
                                "+FER_K=6144", f"+FER_FRAMES={run.chunk}", f"+FER_START={x:.2f}",
-                               "+FER_POINTS=1", f"+FER_SEED={job_seed}"] + run.plusargs
+                               "+FER_POINTS=1", f"+FER_SEED={job_seed}", f"+FER_RADIX={radix}"] + run.plusargs
                     if run.paired is not None:
                         command += esd_args
                 jobs.append((run, x, command))
@@ -150,8 +150,8 @@ def load_points(path, exclude=()):
     return names
 
 
-def simulate(model, jobs, scale, esd_args, selected, window=None):
-    work = make_jobs(model, scale, esd_args, selected, window)
+def simulate(model, jobs, scale, esd_args, selected, window=None, radix=2):
+    work = make_jobs(model, scale, esd_args, selected, window, radix)
     started = time.time()
     print(f"accuracy: {len(work)} jobs on {jobs} processes", flush=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -236,6 +236,8 @@ def main():
     parser.add_argument("--reuse", help="take the runs not simulated from this point table of an earlier run")
     parser.add_argument("--esd-thresh", type=int, required=True, help="early-state-decision threshold")
     parser.add_argument("--esd-start", type=int, required=True, help="first iteration with decisions")
+    parser.add_argument("--radix", type=int, choices=(2, 4), default=2,
+                        help="4 runs the model's radix-4 mode, which the floating-point decoder ignores")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     selected = args.runs.split(",")
@@ -250,7 +252,7 @@ def main():
     elif args.model:
         if args.reuse:
             reused = [name for name in load_points(args.reuse, exclude=selected)]
-        count, minutes = simulate(args.model, args.jobs, args.scale, esd_args, selected, args.window)
+        count, minutes = simulate(args.model, args.jobs, args.scale, esd_args, selected, args.window, args.radix)
         for run in RUNS:
             if run.name in selected:
                 run.es_n0 = [x for x in run.es_n0 if run.done[x] > 0]
@@ -278,6 +280,8 @@ def main():
 
     report, missed = analyse(selected)
     report.append(f"early state decision: threshold {args.esd_thresh}, start iteration {args.esd_start}")
+    if not args.points:
+        report.append(f"fixed-point model in its radix-{args.radix} mode, frame scale {args.scale:g}")
     report.append(summary)
     with open(os.path.join(args.out, "results.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
