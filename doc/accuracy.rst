@@ -859,3 +859,110 @@ train_flip   -4.26       1,000  0.0030 5.38
 
 The iteration target is therefore missed by the code itself at this operating
 point, not by the stop rule or the fixed-point decoder.
+
+Radix-4 mode
+------------
+
+The reference model also runs the radix-4 arithmetic of the decoder note
+(section "Radix-4 decoding"), which the next release of the engines is to
+follow. We measured it against the same targets before any radix-4 RTL
+exists. Without early state decision the mode gives exactly the extrinsics of
+the radix-2 decoder with two segments of K / 2 stages (``r4_cross_check`` of
+``make test-model``), so it differs from the decoder of the sections above
+only in its segment boundaries. The systematic limit stays at 88, so the
+limit costs nothing beyond the radix-2 figures.
+
+The accuracy run simulated the float, log_map and log_map_esd sweeps at
+their four points from -4.4 to -4.1 dB with half the frame counts of section
+"Sweeps" (512 frames a point for float, 750 for the model), 8,048 frames in
+12.0 minutes on two processes of a shared machine:
+
+.. code-block:: text
+
+   make accuracy ACCURACY_RADIX=4 ACCURACY_JOBS=2 ACCURACY_SCALE=0.5 \
+     ACCURACY_RUNS=float,log_map,log_map_esd ACCURACY_ARGS="--window -4.4 -4.1"
+
+``ACCURACY_RADIX=4`` passes ``+FER_RADIX=4`` to the model and writes the
+tables to ``build/accuracy/radix4``. The run reports max_log and crc_stop as
+not run and therefore ends with a failure. The seeds of its jobs follow from
+the scaled frame counts, so it decodes other frames than the full run above,
+and its float crossing agrees with that run's within their sigmas.
+
+========================================= ======= ====== ========= ====== ======= =================
+quantity                                  value   sigma  quadratic target result  measured by
+========================================= ======= ====== ========= ====== ======= =================
+float log-MAP, Es/N0 at FER 10% (dB)      -4.354  0.007  -4.349                   ``make accuracy``
+radix-4 log-MAP, Es/N0 at FER 10% (dB)    -4.182  0.005  -4.179                   ``make accuracy``
+gap, radix-4 log-MAP against float (dB)   0.172   0.009  0.170     0.2    met     ``make accuracy``
+radix-4 log-MAP with early state          -4.182  0.005  -4.179                   ``make accuracy``
+decision (T = 80, S = 4), Es/N0 at FER
+10% (dB)
+gap, radix-4 log-MAP with early state     0.172   0.009  0.170     0.2    met     ``make accuracy``
+decision against float (dB)
+========================================= ======= ====== ========= ====== ======= =================
+
+=========== ========== ========== ===========
+Es/N0 (dB)  float      log_map    log_map_esd
+=========== ========== ========== ===========
+-4.4        0.1973     0.7253     0.7253
+-4.3        0.0449     0.3933     0.3933
+-4.2        0.0059     0.1373     0.1373
+-4.1        0          0.0227     0.0227
+=========== ========== ========== ===========
+
+* The accuracy target is met in radix-4 mode, with and without early state
+  decision, by 0.028 dB, about three sigma of counting error at this frame
+  count. The gap equals that of the four radix-2 engines in section
+  "Results".
+* At T = 80 and S = 4 early state decision failed exactly the frames that
+  the decoder without it failed, at every point.
+
+For the energy targets we ran ``make esd-study`` in radix-4 mode with the CRC
+stop, a limit of eight and the firmware setting T = 80, S = 4, on the full
+1,000 frames a point at three points around the 1% point, and then in radix-2
+mode on the same frames at -4.26 dB. The two runs took 11 and 2 minutes on
+two processes:
+
+.. code-block:: text
+
+   make esd-study ESD_STUDY_RADIX=4 ESD_STUDY_NAME=radix4 ESD_STUDY_ES_N0="-4.30 -4.26 -4.22" \
+     ESD_STUDY_THRESHOLDS=80 ESD_STUDY_STARTS=4 ENERGY_PARALLEL=2
+   make esd-study ESD_STUDY_RADIX=2 ESD_STUDY_NAME=radix2 ESD_STUDY_ES_N0=-4.26 \
+     ESD_STUDY_THRESHOLDS=80 ESD_STUDY_STARTS=4 ENERGY_PARALLEL=2
+
+A state-metric access is one read or one write of an alpha vector, which in
+radix-4 mode is stored once per step of two stages. The decided-state column
+counts word reads and writes, a word holding four stages in radix-2 mode and
+four even stages in radix-4 mode.
+
+====== ======== ====== ========== ============ ====== ==============
+Es/N0  engines  FER    iterations state-metric saving decided-state
+(dB)            off                per bit off  T = 80 per bit T = 80
+====== ======== ====== ========== ============ ====== ==============
+-4.30  radix-4  0.0260 6.095      12.189       0.05%  0.002
+-4.26  radix-4  0.0080 5.845      11.690       0.08%  0.003
+-4.22  radix-4  0.0010 5.576      11.152       0.07%  0.003
+-4.26  radix-2  0.0080 5.856      23.424       0.07%  0.005
+====== ======== ====== ========== ============ ====== ==============
+
+No setting lost or gained a frame. Interpolating ln FER between -4.30 and
+-4.26 dB puts the radix-4 1% point at -4.268 dB, which rests on 26 and 8
+failed frames.
+
+================================================= ======= ====== ======= =====================
+quantity (radix-4 mode, 1% point, CRC stop)       value   target result  measured by
+================================================= ======= ====== ======= =====================
+mean full iterations                              5.89    3      missed  ``make esd-study``
+state-metric access saving of early state         0.07%   15%    missed  ``make esd-study``
+decision (T = 80, S = 4)
+state-metric accesses per bit, radix-4 against    11.69   \             ``make esd-study``
+radix-2 on the same frames at -4.26 dB            / 23.42
+================================================= ======= ====== ======= =====================
+
+* Radix-4 steps halve the state-metric accesses per bit (49.9% of radix-2 on
+  the same frames, 51.3% with the boundary accesses added), with the same
+  frame error count and 0.011 fewer iterations.
+* Both energy targets stay missed for the reasons given above for the radix-2
+  engines. The iteration count is set by the code at this point, and the
+  decisions at T = 80 come too late for the CRC stop to leave them any
+  half-iteration.

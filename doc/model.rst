@@ -146,6 +146,59 @@ with no decided stage and every decided-state word written, and the bound is
 zero unless the job stops by CRC before its limit without the sign rule also
 holding.
 
+Radix-4 mode
+------------
+
+The model also decodes as the decoder note's section "Radix-4 decoding"
+defines, with two engines of W = K / 2 stages that take a stage pair per step.
+The block's engines are radix-2, and every default of the model stays radix-2,
+so existing callers and the top-level scoreboard get the same results as
+before. The mode is selected as follows:
+
+======================================================= ==========================
+caller                                                  selection
+======================================================= ==========================
+``stn_job_model::run(desc, perm, llr, sb_in, radix4)``  ``radix4 = 1``
+``stn_turbo_model::decode(..., trace, radix4)``         ``radix4 = 1``
+``stn_access_model::predict(..., result, radix4)``      ``radix4 = 1``
+``dv/model/stn_fer.sv``                                 ``+FER_RADIX=4``
+``make accuracy``                                       ``ACCURACY_RADIX=4``
+``make esd-study``                                      ``ESD_STUDY_RADIX=4``
+======================================================= ==========================
+
+``decode()`` also takes ``segments``, the number of radix-2 engines (4 by
+default). Two segments give the radix-2 decode of W = K / 2 that the note
+compares the radix-4 mode with, and only the self-test uses it.
+
+The decoder is ``stn_siso_r4_model``, a subclass of ``stn_siso_model`` with
+the same calls. Besides the note's arithmetic it checks two things:
+
+* Metrics of the recursions are kept as unreduced integers whose low ten bits
+  are the stored values. Each comparison is made on the modular difference,
+  as the note defines it, and an immediate assertion stops the simulation
+  when the true difference reaches 512. This covers the radix-4 forward and
+  backward steps, the normalization tree and the odd-stage backward vector.
+  ``stn_siso_r4_model::max_difference`` holds the largest difference since a
+  test last cleared it.
+* The decided-state memory and its used flags are static arrays of both
+  engines that persist between jobs and objects, as the RAM persists in a
+  block, and every read goes through them with the used flags and the two
+  rules of the note's section "Decided-state memory with radix-4 steps".
+  ``reset_memory()`` clears the used flags like a reset, ``fill_memory(rng)``
+  decides every entry of every word and sets every flag, and with
+  ``log_reads`` set each word read is appended to ``read_log`` (engine times
+  1,024 plus address).
+
+In a trace record of the mode, ``metric_stages[t]`` counts the alpha vectors
+of engine t that were written and read (one per step) and engines 2 and 3
+read zero. ``predict()`` then gives ``METRIC_RD`` and ``METRIC_WR`` as K / 2
+less the decided even stages, ``BOUNDARY`` as 2 (NW - 1) writes per
+half-iteration and as many reads from h = 3 with NW = ceil(W / 32), and the
+decided-state counts in words of four entries. The interface note states the
+counters for radix-2 engines only, so these rules are the model's own. All
+other counters, the sweep reads of the hard-decision buffer among them, follow
+the radix-2 rules.
+
 Rules the model fixes
 ---------------------
 
@@ -166,6 +219,8 @@ The decoder note leaves a few points open. The model takes these rules:
 * ``check()`` still refuses an encode job, as the parameter list of the
   decoder note does, while ``run_encode()`` follows the encode-job section
   of the interface note.
+* In radix-4 mode a job's ``DROPPED`` bound takes a whole half-iteration with
+  no decided stage and 2 ceil(W / 8) decided-state words read and written.
 
 Self-test
 ---------
@@ -239,9 +294,38 @@ harq                  hand-computed soft buffers of three walks, of 31, 31
 encode                encoder and walk written again in the test, with
                       filler, every rv, repetition and padding, and the
                       encode checks
+r4_cross_check        radix-4 mode without early state decision, and with
+                      a start beyond the limit, against radix-2 with two
+                      segments: every extrinsic word of every
+                      half-iteration at K = 40, 64, 512, 1,056 and 6,144 in
+                      both modes, four segments differing somewhere, the
+                      radix-4 counters, noiseless blocks stopping by CRC
+r4_metric_range       inputs at their limits (channel ±31, a-priori ±127)
+                      in three patterns at K = 40, 512 and 6,144, both
+                      modes: the largest compared difference stays below
+                      512 and within the note's bound of 372
+r4_floor              the strongest inputs at stages 0 to 3 in all 256 sign
+                      patterns: the largest difference at engine 0's start
+                      stays within 372
+r4_decide_stages      K = 512 and 40 at low thresholds: decisions only at
+                      even local stages 2 to W - 2, some at both ends of
+                      both segments, neighbours joined, stage 2 reached from
+                      state 0, pair bits in the written words, memory words
+                      as the note lays them out
+r4_read_ahead         K = 64 and 40 after K = 6,144 read no word at or beyond
+                      ceil(W / 8) and equal the job after reset, and
+                      decided entries planted beyond ceil(W / 8) and outside
+                      the decision stages change nothing
+r4_clear_start        S = 3 after a job with decisions, also with every word
+                      decided and used: no read at h = 5 and 6, h = 7 reads
+                      what h = 5 wrote, and the job equals the job after
+                      reset
 ===================== =======================================================
 
-The test runs in under 4 s. A K = 6,144 job with eight iterations takes
+``+MODEL_TEST=<prefix>`` runs only the cases whose names start with the
+prefix, ``r4_`` for example, and fails when none does.
+
+The test runs in about 5 s. A K = 6,144 job with eight iterations takes
 about 0.15 s in the model, block generation included.
 
 Frame error rate
@@ -267,6 +351,7 @@ plusarg            default  meaning
 ``+FER_STEP``      0.1      step in dB
 ``+FER_POINTS``    8        number of points
 ``+FER_SEED``      1        channel seed
+``+FER_RADIX``     2        4 selects the radix-4 mode
 ================== ======== ===============================================
 
 The early-state-decision plusargs and the access columns that follow the mean

@@ -1,8 +1,4 @@
 // RADIX-4 CONSTITUENT DECODER
-// Two engines of W = K / 2 stages, each taking a stage pair per step. Metrics
-// of the recursions are kept as unreduced integers whose low ten bits are the
-// stored values, so every modular comparison can be checked against the true
-// difference.
 class stn_siso_r4_model extends stn_siso_model;
   // DECIDED-STATE MEMORY
   // The RAM and its used flags persist between jobs, as in the block, so a
@@ -67,6 +63,9 @@ class stn_siso_r4_model extends stn_siso_model;
   endfunction
 
   // COMPARISONS
+  // Metrics of the recursions are kept as unreduced integers whose low ten bits
+  // are the stored values, so each modular comparison is also checked against
+  // the true difference.
   protected function bit first_wins(int x, int y);
     int difference;
     difference = (x > y) ? x - y : y - x;

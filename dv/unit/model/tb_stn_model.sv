@@ -2187,7 +2187,7 @@ module tb_stn_model;
                   $sformatf("K %0d: decisions at the segment ends %0d %0d %0d %0d", k, ends[0][0], ends[0][1],
                             ends[1][0], ends[1][1]));
       expect_true(right > 0, $sformatf("K %0d: no decided pair bit", k));
-      $display("  K %0d: decisions at local stages 2 and W - 2 of engines 0 and 1: %0d %0d %0d %0d, pair bits %0d (%0d against the sent block)",
+      $display("  K %0d: decisions at local stages 2 and W - 2 of engines 0 and 1: %0d %0d %0d %0d, pair bits %0d, %0d of them not those sent",
                k, ends[0][0], ends[0][1], ends[1][0], ends[1][1], right + wrong, wrong);
     end
     close_test("r4_decide_stages");
@@ -2432,41 +2432,50 @@ module tb_stn_model;
     close_test("r4_clear_start");
   endfunction
 
+  // +MODEL_TEST=<prefix> runs the cases whose names start with it
+  string only = "";
+
+  function automatic bit wanted(string name);
+    return only.len() == 0 || (name.len() >= only.len() && name.substr(0, only.len() - 1) == only);
+  endfunction
+
   initial begin
-    test_crc_catalogue();
-    test_crc_block();
-    test_qpp_table();
-    test_qpp_rule();
-    test_param_checks();
-    test_error_results();
-    test_interleaver_matrix();
-    test_round_trip();
-    test_combining();
-    test_termination();
-    test_siso_exact();
-    test_siso_high_snr();
-    test_output_format();
-    test_job_plumbing();
-    test_decode_noiseless();
-    test_decode_noisy();
-    test_decode_punctured();
-    test_stop_rules();
-    test_esd_pieces();
-    test_esd_off_identical();
-    test_esd_strong();
-    test_esd_precedence();
-    test_esd_disagree();
-    test_esd_first();
-    test_esd_start_state();
-    test_counters();
-    test_harq();
-    test_encode();
-    test_r4_cross_check();
-    test_r4_metric_range();
-    test_r4_floor();
-    test_r4_decide_stages();
-    test_r4_read_ahead();
-    test_r4_clear_start();
+    void'($value$plusargs("MODEL_TEST=%s", only));
+    if (wanted("crc_catalogue")) test_crc_catalogue();
+    if (wanted("crc_block")) test_crc_block();
+    if (wanted("qpp_table")) test_qpp_table();
+    if (wanted("qpp_rule")) test_qpp_rule();
+    if (wanted("param_checks")) test_param_checks();
+    if (wanted("error_results")) test_error_results();
+    if (wanted("interleaver_matrix")) test_interleaver_matrix();
+    if (wanted("round_trip")) test_round_trip();
+    if (wanted("combining")) test_combining();
+    if (wanted("termination")) test_termination();
+    if (wanted("siso_exact")) test_siso_exact();
+    if (wanted("siso_high_snr")) test_siso_high_snr();
+    if (wanted("output_format")) test_output_format();
+    if (wanted("job_plumbing")) test_job_plumbing();
+    if (wanted("decode_noiseless")) test_decode_noiseless();
+    if (wanted("decode_noisy")) test_decode_noisy();
+    if (wanted("decode_punctured")) test_decode_punctured();
+    if (wanted("stop_rules")) test_stop_rules();
+    if (wanted("esd_pieces")) test_esd_pieces();
+    if (wanted("esd_off_identical")) test_esd_off_identical();
+    if (wanted("esd_strong")) test_esd_strong();
+    if (wanted("esd_precedence")) test_esd_precedence();
+    if (wanted("esd_disagree")) test_esd_disagree();
+    if (wanted("esd_first")) test_esd_first();
+    if (wanted("esd_start_state")) test_esd_start_state();
+    if (wanted("counters")) test_counters();
+    if (wanted("harq")) test_harq();
+    if (wanted("encode")) test_encode();
+    if (wanted("r4_cross_check")) test_r4_cross_check();
+    if (wanted("r4_metric_range")) test_r4_metric_range();
+    if (wanted("r4_floor")) test_r4_floor();
+    if (wanted("r4_decide_stages")) test_r4_decide_stages();
+    if (wanted("r4_read_ahead")) test_r4_read_ahead();
+    if (wanted("r4_clear_start")) test_r4_clear_start();
+    if (tests_passed + tests_failed == 0) $fatal(1, "no case matches %s", only);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "model self-test failed");
     $finish;
