@@ -935,29 +935,29 @@ radix-4 mode is stored once per step of two stages. The decided-state column
 counts word reads and writes, a word holding four stages in radix-2 mode and
 four even stages in radix-4 mode.
 
-====== ======== ====== ========== ============ ====== ==============
-Es/N0  engines  FER    iterations state-metric saving decided-state
-(dB)            off                per bit off  T = 80 per bit T = 80
-====== ======== ====== ========== ============ ====== ==============
--4.30  radix-4  0.0260 6.095      12.189       0.05%  0.002
--4.26  radix-4  0.0080 5.845      11.690       0.08%  0.003
--4.22  radix-4  0.0010 5.576      11.152       0.07%  0.003
--4.26  radix-2  0.0080 5.856      23.424       0.07%  0.005
-====== ======== ====== ========== ============ ====== ==============
+====== ======== ====== ========== ============= ====== ==============
+Es/N0  engines  FER    iterations state-metric  saving decided-state
+(dB)            off               per bit, off  T = 80 per bit, T = 80
+====== ======== ====== ========== ============= ====== ==============
+-4.30  radix-4  0.0260 6.095      12.189        0.05%  0.002
+-4.26  radix-4  0.0080 5.845      11.690        0.08%  0.003
+-4.22  radix-4  0.0010 5.576      11.152        0.07%  0.003
+-4.26  radix-2  0.0080 5.856      23.424        0.07%  0.005
+====== ======== ====== ========== ============= ====== ==============
 
 No setting lost or gained a frame. Interpolating ln FER between -4.30 and
 -4.26 dB puts the radix-4 1% point at -4.268 dB, which rests on 26 and 8
 failed frames.
 
-================================================= ======= ====== ======= =====================
-quantity (radix-4 mode, 1% point, CRC stop)       value   target result  measured by
-================================================= ======= ====== ======= =====================
-mean full iterations                              5.89    3      missed  ``make esd-study``
-state-metric access saving of early state         0.07%   15%    missed  ``make esd-study``
+================================================= ========= ====== ======= =====================
+quantity (radix-4 mode, 1% point, CRC stop)       value     target result  measured by
+================================================= ========= ====== ======= =====================
+mean full iterations                              5.89      3      missed  ``make esd-study``
+state-metric access saving of early state         0.07%     15%    missed  ``make esd-study``
 decision (T = 80, S = 4)
-state-metric accesses per bit, radix-4 against    11.69   \             ``make esd-study``
-radix-2 on the same frames at -4.26 dB            / 23.42
-================================================= ======= ====== ======= =====================
+state-metric accesses per bit, radix-4, -4.26 dB  11.69                    ``make esd-study``
+the same in radix-2 mode on the same frames       23.42                    ``make esd-study``
+================================================= ========= ====== ======= =====================
 
 * Radix-4 steps halve the state-metric accesses per bit (49.9% of radix-2 on
   the same frames, 51.3% with the boundary accesses added), with the same

@@ -17,23 +17,25 @@ file named by ``+STN_QPP_TABLE=<path>``.
 Classes
 -------
 
-==================== =========================================================
-class                role
-==================== =========================================================
-``stn_job_model``    whole job from descriptor, column table and channel bytes
-``stn_job_result``   expected result, with ``compare()`` and ``describe()``
-``stn_param_check``  dispatch checks, ``check()`` gives OK, PARAM or QPP
-``stn_access_model`` access counters 0 to 9 and the bound of counter 10
-``stn_rm_model``     rate recovery, HARQ combining, walks and the geometry
-``stn_siso_model``   one constituent decoder, half-iteration by half-iteration
-``stn_esd_model``    early-state-decision pieces for a unit testbench
-``stn_turbo_model``  half-iteration loop, stop rules and bit packing
-``stn_decode_trace`` one ``stn_half_record`` per half-iteration of a decode
-``stn_qpp_table``    LTE block sizes, (f1, f2) pairs, pi and the permutation rule
-``stn_crc``          CRC register of the stopping rule
-``stn_channel``      test data: block with CRC, encoder, rate matching, AWGN
-``stn_rng``          seeded xorshift generator with Gaussian samples
-==================== =========================================================
+======================= =========================================================
+class                   role
+======================= =========================================================
+``stn_job_model``       whole job from descriptor, column table and channel bytes
+``stn_job_result``      expected result, with ``compare()`` and ``describe()``
+``stn_param_check``     dispatch checks, ``check()`` gives OK, PARAM or QPP
+``stn_access_model``    access counters 0 to 9 and the bound of counter 10
+``stn_rm_model``        rate recovery, HARQ combining, walks and the geometry
+``stn_siso_model``      one constituent decoder, half-iteration by half-iteration
+``stn_siso_r4_model``   the same with two radix-4 engines (section "Radix-4
+                        mode")
+``stn_esd_model``       early-state-decision pieces for a unit testbench
+``stn_turbo_model``     half-iteration loop, stop rules and bit packing
+``stn_decode_trace``    one ``stn_half_record`` per half-iteration of a decode
+``stn_qpp_table``       LTE block sizes, (f1, f2) pairs, pi and the permutation rule
+``stn_crc``             CRC register of the stopping rule
+``stn_channel``         test data: block with CRC, encoder, rate matching, AWGN
+``stn_rng``             seeded xorshift generator with Gaussian samples
+======================= =========================================================
 
 Calling the model
 -----------------
@@ -189,6 +191,12 @@ the same calls. Besides the note's arithmetic it checks two things:
   ``log_reads`` set each word read is appended to ``read_log`` (engine times
   1,024 plus address).
 
+A decoder's used flags are all cleared in its first pass with decisions, so
+no word that an earlier job left can be read at all, and the two rules of the
+note act as a second guard. ``r4_read_ahead`` therefore also plants decided
+entries beyond ceil(W / 8) and outside the decision stages between passes,
+where no job can leave them, and checks that nothing changes.
+
 In a trace record of the mode, ``metric_stages[t]`` counts the alpha vectors
 of engine t that were written and read (one per step) and engines 2 and 3
 read zero. ``predict()`` then gives ``METRIC_RD`` and ``METRIC_WR`` as K / 2
@@ -301,9 +309,10 @@ r4_cross_check        radix-4 mode without early state decision, and with
                       both modes, four segments differing somewhere, the
                       radix-4 counters, noiseless blocks stopping by CRC
 r4_metric_range       inputs at their limits (channel ±31, a-priori ±127)
-                      in three patterns at K = 40, 512 and 6,144, both
-                      modes: the largest compared difference stays below
-                      512 and within the note's bound of 372
+                      in three patterns, one with decisions, at K = 40, 512
+                      and 6,144, both modes: the largest compared
+                      difference stays below 512 and within the note's
+                      bound of 372, and alpha_{k+1} within -494
 r4_floor              the strongest inputs at stages 0 to 3 in all 256 sign
                       patterns: the largest difference at engine 0's start
                       stays within 372

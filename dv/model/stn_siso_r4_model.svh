@@ -8,8 +8,9 @@ class stn_siso_r4_model extends stn_siso_model;
   static bit log_reads = 1'b0;
   static int read_log[$];  // engine * 1024 + address of every word read
 
-  // largest compared difference of the recursions since the last clear
+  // largest compared difference of the recursions and lowest odd-stage alpha since the last clear
   static int max_difference = 0;
+  static int min_odd_alpha = 0;
 
   // paths of a step, forward into s and backward out of p
   int path_from[8][4];
@@ -149,7 +150,10 @@ class stn_siso_r4_model extends stn_siso_model;
     end
     top = alpha[0];
     for (int s = 1; s < 8; s++) if (alpha[s] > top) top = alpha[s];
-    for (int s = 0; s < 8; s++) alpha[s] = alpha[s] - top;
+    for (int s = 0; s < 8; s++) begin
+      alpha[s] = alpha[s] - top;
+      if (alpha[s] < min_odd_alpha) min_odd_alpha = alpha[s];
+    end
   endfunction
 
   // beta_{k+1} from beta_{k+2}, with no term subtracted

@@ -2011,8 +2011,9 @@ module tb_stn_model;
         endcase
       end
       foreach (tail[i]) tail[i] = (rng.next32() & 1) != 0 ? CH_MAX : -CH_MAX;
-      siso.half_iteration_esd(pass % 2, pass == 0, pass < 2, 1'b0, 1'b0, 0, sys, par, apr, hard_prev, none, tail,
-                              ext, hard, changed, flag);
+      // the first pattern with decisions, so floors and implied vectors enter the odd stages
+      siso.half_iteration_esd(pass % 2, pass == 0, pass < 2, pattern == 0, pattern == 0 && pass < 2, 10,
+                              sys, par, apr, hard_prev, none, tail, ext, hard, changed, flag);
     end
   endfunction
 
@@ -2021,10 +2022,12 @@ module tb_stn_model;
     stn_siso_r4_model siso;
     stn_rng           rng;
     int               largest[2];
+    int               lowest[2];
     int               sizes[3] = '{40, 512, 6144};
     rng = new(64'd4242);
     for (int mode = 0; mode < 2; mode++) begin
       stn_siso_r4_model::max_difference = 0;
+      stn_siso_r4_model::min_odd_alpha = 0;
       foreach (sizes[i]) begin
         for (int pattern = 0; pattern < 3; pattern++) begin
           siso = new(sizes[i], mode == 1, mode ? 11 : 16);
@@ -2032,11 +2035,14 @@ module tb_stn_model;
         end
       end
       largest[mode] = stn_siso_r4_model::max_difference;
-      // the decoder note bounds the recursions by 372 with F = 128
+      lowest[mode] = stn_siso_r4_model::min_odd_alpha;
+      // the decoder note bounds the recursions by 372 with F = 128, and alpha_{k+1} by -494
       expect_true(largest[mode] < 512 && largest[mode] <= 372,
                   $sformatf("mode %0d: largest compared difference %0d", mode, largest[mode]));
+      expect_true(lowest[mode] >= -494, $sformatf("mode %0d: odd-stage alpha %0d", mode, lowest[mode]));
     end
-    $display("  largest compared difference: log-MAP %0d, max-log %0d", largest[0], largest[1]);
+    $display("  largest compared difference: log-MAP %0d, max-log %0d; lowest odd-stage alpha: %0d, %0d",
+             largest[0], largest[1], lowest[0], lowest[1]);
     close_test("r4_metric_range");
   endfunction
 
