@@ -320,7 +320,9 @@ r4_decide_stages      K = 512 and 40 at low thresholds: decisions only at
                       even local stages 2 to W - 2, some at both ends of
                       both segments, neighbours joined, stage 2 reached from
                       state 0, pair bits in the written words, memory words
-                      as the note lays them out
+                      as the note lays them out, and every acceptance
+                      replayed (candidate margin, P_k from the states of
+                      earlier passes rebuilt from the decision records)
 r4_read_ahead         K = 64 and 40 after K = 6,144 read no word at or beyond
                       ceil(W / 8) and equal the job after reset, and
                       decided entries planted beyond ceil(W / 8) and outside

@@ -2114,6 +2114,15 @@ module tb_stn_model;
     int              right;
     int              wrong;
     int              last;
+    int              known[2][];
+    int              now[];
+    int              below;
+    int              above;
+    int              replayed;
+    int              dec;
+    int              j;
+    bit [7:0]        set;
+    stn_esd_event    event_record;
     int              states[4];
     int              interleaver[];
     int              sizes[2] = '{512, 40};
@@ -2171,6 +2180,45 @@ module tb_stn_model;
               end
             end
           end
+
+          // the acceptance rule replayed from the decision records, with the
+          // states of earlier passes rebuilt from the records alone
+          for (int decoder = 0; decoder < 2; decoder++) begin
+            known[decoder] = new[k];
+            for (int stage = 0; stage < k; stage++) known[decoder][stage] = -1;
+          end
+          replayed = 0;
+          foreach (trace.half[n]) begin
+            dec = trace.half[n].dec;
+            if (trace.half[n].first_decide) for (int stage = 0; stage < k; stage++) known[dec][stage] = -1;
+            now = known[dec];
+            foreach (trace.half[n].events[e]) begin
+              event_record = trace.half[n].events[e];
+              j = event_record.stage;
+              local_index = j % w;
+              expect_true(known[dec][j] < 0, $sformatf("K %0d h %0d stage %0d decided again", k, n + 1, j));
+              below = (local_index >= 4) ? now[j - 2] : -1;
+              above = (local_index + 2 <= w - 2) ? known[dec][j + 2] : -1;
+              set = 8'hFF;
+              if (below >= 0) set &= stn_esd_model::forward_set(below, 2);
+              if (above >= 0) set &= stn_esd_model::backward_set(above, 2);
+              if (j == 2) set &= stn_esd_model::forward_set(0, 2);
+              expect_true(event_record.neighbour[0] == below && event_record.neighbour[3] == above
+                          && event_record.possible == set && set[event_record.state]
+                          && event_record.margin < -int'(d.esd_threshold),
+                          $sformatf("K %0d h %0d stage %0d: state %0d, P %02h (replayed %02h), neighbours %0d %0d (%0d %0d), margin %0d",
+                                    k, n + 1, j, event_record.state, event_record.possible, set,
+                                    event_record.neighbour[0], event_record.neighbour[3], below, above,
+                                    event_record.margin));
+              now[j] = event_record.state;
+              replayed++;
+            end
+            known[dec] = now;
+          end
+          for (int decoder = 0; decoder < 2; decoder++)
+            expect_true(same_ints(known[decoder], trace.decided[decoder]),
+                        $sformatf("K %0d decoder %0d: decided states differ from the replay", k, decoder + 1));
+          expect_true(replayed > 0, $sformatf("K %0d: no decision replayed", k));
 
           // the memory words hold the decided states of the last pass of each decoder
           for (int dec = 0; dec < 2; dec++) begin
