@@ -873,47 +873,51 @@ only in its segment boundaries. The systematic limit stays at 88, so the
 limit costs nothing beyond the radix-2 figures.
 
 The accuracy run simulated the float, log_map and log_map_esd sweeps at
-their four points from -4.4 to -4.1 dB with half the frame counts of section
-"Sweeps" (512 frames a point for float, 750 for the model), 8,048 frames in
-12.0 minutes on two processes of a shared machine:
+their four points from -4.4 to -4.1 dB with the full frame counts of section
+"Sweeps", 16,096 frames in 23.2 minutes on two processes of a shared machine:
 
 .. code-block:: text
 
-   make accuracy ACCURACY_RADIX=4 ACCURACY_JOBS=2 ACCURACY_SCALE=0.5 \
+   make accuracy ACCURACY_RADIX=4 ACCURACY_JOBS=2 \
      ACCURACY_RUNS=float,log_map,log_map_esd ACCURACY_ARGS="--window -4.4 -4.1"
 
 ``ACCURACY_RADIX=4`` passes ``+FER_RADIX=4`` to the model and writes the
 tables to ``build/accuracy/radix4``. The run reports max_log and crc_stop as
-not run and therefore ends with a failure. The seeds of its jobs follow from
-the scaled frame counts, so it decodes other frames than the full run above,
-and its float crossing agrees with that run's within their sigmas.
+not run and therefore ends with a failure. At full scale the jobs keep the
+seeds of the full run in section "Results", so the float points gave that
+run's counts again, and the radix-4 log_map sweep decoded the frames of the
+radix-2 one. A first run at ``ACCURACY_SCALE=0.5`` (other frames, 8,048 in
+12.0 minutes) gave a gap of 0.172 dB (sigma 0.009 dB) with and without early
+state decision.
 
 ========================================= ======= ====== ========= ====== ======= =================
 quantity                                  value   sigma  quadratic target result  measured by
 ========================================= ======= ====== ========= ====== ======= =================
-float log-MAP, Es/N0 at FER 10% (dB)      -4.354  0.007  -4.349                   ``make accuracy``
-radix-4 log-MAP, Es/N0 at FER 10% (dB)    -4.182  0.005  -4.179                   ``make accuracy``
-gap, radix-4 log-MAP against float (dB)   0.172   0.009  0.170     0.2    met     ``make accuracy``
-radix-4 log-MAP with early state          -4.182  0.005  -4.179                   ``make accuracy``
+float log-MAP, Es/N0 at FER 10% (dB)      -4.351  0.005  -4.349                   ``make accuracy``
+radix-4 log-MAP, Es/N0 at FER 10% (dB)    -4.178  0.004  -4.174                   ``make accuracy``
+gap, radix-4 log-MAP against float (dB)   0.174   0.006  0.175     0.2    met     ``make accuracy``
+radix-4 log-MAP with early state          -4.178  0.004  -4.174                   ``make accuracy``
 decision (T = 80, S = 4), Es/N0 at FER
 10% (dB)
-gap, radix-4 log-MAP with early state     0.172   0.009  0.170     0.2    met     ``make accuracy``
+gap, radix-4 log-MAP with early state     0.174   0.006  0.175     0.2    met     ``make accuracy``
 decision against float (dB)
 ========================================= ======= ====== ========= ====== ======= =================
 
-=========== ========== ========== ===========
-Es/N0 (dB)  float      log_map    log_map_esd
-=========== ========== ========== ===========
--4.4        0.1973     0.7253     0.7253
--4.3        0.0449     0.3933     0.3933
--4.2        0.0059     0.1373     0.1373
--4.1        0          0.0227     0.0227
-=========== ========== ========== ===========
+=========== ========== ============ =============== ============
+Es/N0 (dB)  float      radix-4      radix-4         radix-2
+                       log_map      log_map_esd     log_map
+=========== ========== ============ =============== ============
+-4.4        0.2051     0.7440       0.7440          0.7473
+-4.3        0.0469     0.4067       0.4067          0.4213
+-4.2        0.0078     0.1453       0.1453          0.1393
+-4.1        0.0020     0.0273       0.0273          0.0273
+=========== ========== ============ =============== ============
+
+The radix-2 column repeats the log_map column of section "Points".
 
 * The accuracy target is met in radix-4 mode, with and without early state
-  decision, by 0.028 dB, about three sigma of counting error at this frame
-  count. The gap equals that of the four radix-2 engines in section
-  "Results".
+  decision, by 0.026 dB, about four sigma of counting error. The radix-4 gap
+  lies within 0.002 dB of the radix-2 gap of 0.172 dB on the same frames.
 * At T = 80 and S = 4 early state decision failed exactly the frames that
   the decoder without it failed, at every point.
 
