@@ -455,7 +455,7 @@ Stage ``k + 1`` then takes its extrinsic, hard decision and changed flag as in
 section "Extrinsic and hard decision" from ``alpha_{k+1}`` and
 ``beta_{k+2}``, and stage ``k`` from ``A_k`` and ``beta_{k+1}``. The
 backward metrics enter only relative to state 0, so ``beta_{k+1}`` needs no
-normalization. ``alpha_{k+1}`` lies in [-494, 0] (section "Metric range with
+normalization. ``alpha_{k+1}`` lies in [-503, 0] (section "Metric range with
 radix-4 steps"). The extrinsic scaling of max-log mode, the saturation to
 [-127, 127], the hard decision ``h = (G + Le < 0)`` and the words written are
 those of the radix-2 sections, for each bit on its own.
@@ -527,7 +527,9 @@ largest bound in the recursions is 372.
 The odd-stage vector ``alpha_{k+1}`` is computed exactly, so it needs no
 modular margin. ``A_k`` lies between ``alpha_k - F`` and ``alpha_k``, so
 the spread of ``c1`` is at most that of the radix-2 metric of stage
-``k + 1`` plus F, ``366 + 128 = 494``. The implied vector of a decided stage
+``k + 1`` plus F. That is ``366 + 128 = 494`` away from engine 0's start and
+``372 + 128 + 3 = 503`` within three stages of it, where ``maxs`` can add its
+correction once more. The implied vector of a decided stage
 has a spread of F, which gives at most ``F + D + 3 = 250``.
 
 A channel value of -32 would raise every bound by at most 3. The
@@ -556,8 +558,8 @@ half-iterations. A stage that is not decided adds no term, and with no term
 ``P_k`` holds all eight states. ``F_2`` and ``B_2`` are the two-step sets of
 section "Stages and decided states", which here span one radix-4 step. In a
 half-iteration with decisions, engine 0 also counts stage 0 as a decided
-stage ``k - 2`` with ``D_0 = 0`` for ``P_2``, so ``P_2`` includes
-``F_2(0) = {0, 2, 4, 6}``. Stage 0 is not decided in any other sense. Odd
+stage ``k - 2`` with ``D_0 = 0`` for ``P_2``, so the AND that forms ``P_2``
+takes the term ``F_2(0) = {0, 2, 4, 6}`` and ``P_2`` holds no odd state. Stage 0 is not decided in any other sense. Odd
 stages have no possible set, so the stage-1 rule of section "Known start
 state" has no counterpart here.
 

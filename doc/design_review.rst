@@ -223,13 +223,15 @@ three reviewers who had only the requirements and the architecture notes.
 One worked through ordinary operation, one limits, errors and mode changes,
 and one the budgets. Each finding below changed the architecture. The
 radix-4 arithmetic that came out of it is written in the decoder note,
-section "Radix-4 decoding".
+section "Radix-4 decoding". DR25 came from a later check of that section
+against the architecture, with the same rule of a shown failing case.
 
 The block's engines are radix-2, so only the reference model runs the
 radix-4 arithmetic. Rows whose fault the model can show name cases of its
-self-test (``make test-model``), written from the decoder note. Those cases
-had not run when this table was written. The other rows can only be covered
-by RTL, and their result says so.
+self-test (``make test-model``), written from the decoder note, and each of
+those cases failed on a deliberate fault planted in a copy of the model
+(model note, section "Radix-4 mode"). The other rows can only be covered by
+RTL, and their result says so.
 
 .. list-table::
    :header-rows: 1
@@ -258,8 +260,8 @@ by RTL, and their result says so.
      - ``r4_metric_range`` of ``test-model``, which checks every compared
        difference with inputs at the limits, and the same assertion in the
        engine
-     - model case not run when this table was written. RTL: not run, the
-       block's engines are radix-2
+     - passed: ``make test-model`` (34 passed, largest compared difference
+       357). RTL: not run, the block's engines are radix-2
    * - DR15
      - First transmission at K = 6,144. A column of the sub-block
        interleaver holds positions 32 apart, all of one parity, so with
@@ -267,8 +269,8 @@ by RTL, and their result says so.
        a cycle and the load grows from about 3,150 to about 6,200 cycles.
      - high
      - Each (segment, parity) bank of an LLR set is split into two sub-banks
-       by address bit 5, which alternates down a column, so a drain cycle
-       writes two rows in each segment.
+       by bit 5 of the position (bit 4 of the bank row), which alternates
+       down a column, so a drain cycle writes two rows in each segment.
      - load figures of ``make test-ratedm`` against 3,200 and 4,800 cycles,
        ``make latency``
      - not run, the block's engines are radix-2
@@ -291,7 +293,7 @@ by RTL, and their result says so.
      - medium
      - Engine t decides only the even stages tW + 2 to tW + W - 2.
      - ``r4_decide_stages`` of ``test-model``
-     - not run when this table was written
+     - passed: ``make test-model`` (34 passed)
    * - DR18
      - A boundary memory of 48 vectors per decoder overflows from K = 3,136
        (49 windows a segment). K = 6,144 needs 96 window boundaries per
@@ -310,7 +312,7 @@ by RTL, and their result says so.
      - Entries outside the engine's decision stages are taken as undecided,
        and no word at or beyond ceil(W / 8) is read.
      - ``r4_read_ahead`` of ``test-model``
-     - not run when this table was written
+     - passed: ``make test-model`` (34 passed)
    * - DR20
      - Start iteration 2. If the decided-state memory is cleared in the
        first half-iteration of the job, which makes no decisions, the first
@@ -320,7 +322,7 @@ by RTL, and their result says so.
      - The used flags of a decoder are cleared at its first half-iteration
        with decisions, as for the radix-2 engines.
      - ``r4_clear_start`` of ``test-model``
-     - not run when this table was written
+     - passed: ``make test-model`` (34 passed)
    * - DR21
      - The budget of W + 64 cycles per half-iteration gives 3,136 cycles at
        K = 6,144 with W = K / 2, and 12 half-iterations (37,632 cycles)
@@ -347,7 +349,7 @@ by RTL, and their result says so.
      - F <= 505 - 2D with D = 119, and F = 128, the value of the radix-2
        arithmetic.
      - ``r4_floor`` of ``test-model``
-     - not run when this table was written
+     - passed: ``make test-model`` (34 passed)
    * - DR24
      - A read of the alpha array with more cycles of delay than its write
        lets the forward unit's first writes into one half of the array land
@@ -356,4 +358,19 @@ by RTL, and their result says so.
      - The read delay is no greater than the write delay, asserted in the
        engine.
      - that assertion in the engine tests
+     - not run, the block's engines are radix-2
+   * - DR25
+     - The architecture splits the extrinsic banks into halves by "address
+       bit 1" and the LLR banks into sub-banks by "address bit 5" without
+       saying of which address. Read as bits of the bank row, the forward
+       read of pair 18 (position 36) and the backward write of pair 15
+       (position 30) at K = 80 in decoder 1 fall in one half, 523,332 times
+       over the LTE table at a write depth of 2, and positions 36 and 68 of
+       column 3 at K = 72 drain into one sub-bank.
+     - medium
+     - Both are bits of the position: halves by position bit 1 (bit 0 of
+       the bank row) and sub-banks by position bit 5 (bit 4 of the bank
+       row).
+     - the halves check of ``make test-qpp`` and ``make formal-qpp``, the
+       load figures of ``make test-ratedm``
      - not run, the block's engines are radix-2

@@ -312,7 +312,7 @@ r4_metric_range       inputs at their limits (channel ±31, a-priori ±127)
                       in three patterns, one with decisions, at K = 40, 512
                       and 6,144, both modes: the largest compared
                       difference stays below 512 and within the note's
-                      bound of 372, and alpha_{k+1} within -494
+                      bound of 372, and alpha_{k+1} within -503
 r4_floor              the strongest inputs at stages 0 to 3 in all 256 sign
                       patterns: the largest difference at engine 0's start
                       stays within 372

@@ -2036,10 +2036,10 @@ module tb_stn_model;
       end
       largest[mode] = stn_siso_r4_model::max_difference;
       lowest[mode] = stn_siso_r4_model::min_odd_alpha;
-      // the decoder note bounds the recursions by 372 with F = 128, and alpha_{k+1} by -494
+      // the decoder note bounds the recursions by 372 with F = 128, and alpha_{k+1} by -503
       expect_true(largest[mode] < 512 && largest[mode] <= 372,
                   $sformatf("mode %0d: largest compared difference %0d", mode, largest[mode]));
-      expect_true(lowest[mode] >= -494, $sformatf("mode %0d: odd-stage alpha %0d", mode, lowest[mode]));
+      expect_true(lowest[mode] >= -503, $sformatf("mode %0d: odd-stage alpha %0d", mode, lowest[mode]));
     end
     $display("  largest compared difference: log-MAP %0d, max-log %0d; lowest odd-stage alpha: %0d, %0d",
              largest[0], largest[1], lowest[0], lowest[1]);
