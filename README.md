@@ -159,6 +159,7 @@ The energy rows count forward-metric and boundary-metric accesses together
 
 | issue | reason | detail |
 | --- | --- | --- |
+| The radix-4 SISO of the requirements' later work is not built, so the block decodes with four radix-2 engines. | Only its arithmetic exists, in the decoder note and the model's radix-4 mode, which meets the accuracy target at 0.174 dB (`make accuracy ACCURACY_RADIX=4`). | decoder note, "Radix-4 decoding"; accuracy note, "Radix-4 mode" |
 | Early state decision at the firmware setting T = 80, S = 4 saves 0.08% to 9.30% of state-metric accesses on the block, against at least 15%. | A decision rests on forward metrics alone, so T = 50, which passes 15% in two stop modes, loses frames. | accuracy note, "Energy run" and "First wrong decisions" |
 | The mean number of full iterations at the 1% point is 5.74 or more, against at most 3. | A floating-point decoder with an ideal stop still needs 4.59 there. | accuracy note, "Iterations at the 1% point" |
 | `make energy` judges the saving alone on 96 frames a setting. | Too few frames to show losses, which are measured in the model. | accuracy note, "Energy run" |
