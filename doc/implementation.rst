@@ -140,7 +140,7 @@ the cells.
 Layout
 ------
 
-The block has 372,474 cells, far past the 40,000 cells above which the block
+The block has 332,060 cells, far past the 40,000 cells above which the block
 may be laid out unit by unit, so ``make pnr`` lays out one unit at a time.
 ``UNIT`` names the unit and ``NUM_CORES`` the threads of the flow.
 
@@ -169,8 +169,8 @@ may be laid out unit by unit, so ``make pnr`` lays out one unit at a time.
    * - ``stn_enc``
      - the encoder with its own one-lane ``stn_qpp``
 
-``stn_dma`` and ``stn_stop`` are above 40,000 cells. Both are laid out whole,
-with the same settings as the other units.
+``stn_stop`` and ``stn_ratedm`` are above 40,000 cells. Both are laid out
+whole, with the same settings as the other units.
 
 One ``syn/orfs/config.mk`` and one ``syn/orfs/constraint.sdc`` serve every
 unit, with a few settings for named units below. Every unit reads the whole
@@ -293,10 +293,9 @@ Results
 -------
 
 The synthesis and timing rows come from one ``make synth`` and one ``make
-timing`` run on the release RTL, whose only difference from the RTL of the
-earlier runs is the ``VERSION`` value read by ``stn_csr``. Synthesis ran with
-every unit at once (``SYN_JOBS`` unset) on an 8-core machine that two
-layouts and other builds kept loaded.
+timing`` run on the RTL of release 1.1. Synthesis ran with two units at a
+time (``SYN_JOBS=2``) on an 8-core machine that three layouts and other
+builds kept loaded.
 
 .. list-table::
    :header-rows: 1
@@ -306,39 +305,41 @@ layouts and other builds kept loaded.
      - Value
      - Measured by
    * - ``stn_top`` standard cells
-     - 372,474
+     - 332,060
      - ``make synth``
    * - ``stn_top`` flip-flops
-     - 71,292
+     - 63,201
      - ``make synth``
    * - ``stn_top`` SRAM macros
-     - 96
+     - 100
      - ``make synth``
    * - ``stn_top`` area, cells and macros
-     - 6.47 and 4.14 mm\ :sup:`2`
+     - 5.85 and 4.52 mm\ :sup:`2`
      - ``make synth``
-   * - ``make synth`` wall time, every unit at once
-     - 7.5 min
+   * - ``make synth`` wall time, two units at a time
+     - 5.0 min
      - ``make synth``
    * - ``stn_top`` worst setup slack at the slow corner, before layout
-     - 4.240 ns, no failing endpoint
+     - 3.913 ns, no failing endpoint
      - ``make timing``
    * - ``stn_top`` forward and backward ACS loops
-     - 8.959 and 8.288 ns
+     - 8.861 and 8.479 ns
      - ``make timing``
    * - ``make timing`` wall time
-     - 0.9 min
+     - 1.0 min
      - ``make timing``
    * - ``stn_top`` maximum slew and capacitance violations, before layout
      - 288 and 0
      - ``make timing``
 
-The worst paths of the block before layout run from ``i_rst_n`` through the
-valid gating of ``stn_dma`` to ``o_axi_awvalid``, ``o_axi_wvalid`` and
-``o_axi_arvalid`` (4.24 ns), which get only the 40% of the period left by the
-two port delays. Next come ``u_walk.active_r`` of the rate-matching walk of
-``stn_enc`` (4.28 ns), ``u_walk.issued_r`` of the same walk (from 4.63 ns) and the address walk of ``stn_ratedm``
-(``u_walk.group_r`` from 4.79 ns, ``u_walk.geom_r`` from 5.01 ns).
+The worst path of the block before layout ends at ``u_walk.active_r`` of
+the rate-matching walk of ``stn_enc`` (3.91 ns). Next come the paths from
+``i_rst_n`` through the valid gating of ``stn_dma`` to ``o_axi_arvalid``,
+``o_axi_awvalid`` and ``o_axi_wvalid`` (4.21 ns), which get only the 40% of
+the period left by the two port delays, then ``u_walk.issued_r`` of the same
+walk of ``stn_enc`` (from 4.25 ns) and the address walk of ``stn_ratedm``
+(``u_walk.col_count_r`` from 4.67 ns, ``u_walk.group_r`` from 4.90 ns and
+``u_walk.geom_next_r`` from 4.92 ns).
 
 All 288 slew violations are bit-mask inputs of the ``stn_llrmem`` macros,
 each driven by one small cell before the layout flow buffers it. The engines
@@ -1223,70 +1224,70 @@ macro areas are those of the Liberty files.
      - Cell area (mm\ :sup:`2`)
      - Macro area (mm\ :sup:`2`)
    * - ``stn_csr``
-     - 36,018
+     - 36,026
      - 8,078
      - 1
-     - 0.661
+     - 0.659
      - 0.049
    * - ``stn_dma``
-     - 75,573
-     - 15,945
-     - 0
-     - 1.312
-     - 0.000
+     - 38,492
+     - 7,834
+     - 4
+     - 0.661
+     - 0.385
    * - ``stn_ratedm``
-     - 39,476
-     - 7,640
+     - 41,078
+     - 7,645
      - 0
-     - 0.689
+     - 0.703
      - 0.000
    * - ``stn_enc``, without its ``stn_qpp``
-     - 9,591
+     - 9,503
      - 1,373
      - 3
      - 0.145
      - 0.222
    * - ``stn_qpp`` of the encoder, one lane
-     - 4,297
+     - 4,335
      - 408
      - 0
      - 0.059
      - 0.000
    * - ``stn_qpp`` of the decoder, four lanes
-     - 15,783
+     - 15,821
      - 1,177
      - 0
      - 0.204
      - 0.000
    * - ``stn_llrmem``
-     - 3,107
+     - 3,255
      - 366
      - 56
-     - 0.049
+     - 0.050
      - 2.352
    * - ``stn_siso``, each of four, without its ``stn_esd``
-     - 18,076 to 19,181
+     - 17,990 to 19,172
      - 3,455 to 3,624
      - 8
      - 0.325 to 0.343
      - 0.298
    * - ``stn_esd``, each of four
-     - 7,204
+     - 7,214
      - 1,308
      - 1
-     - 0.125
+     - 0.126
      - 0.080
    * - ``stn_stop``
-     - 66,576
+     - 61,281
      - 13,437
      - 0
-     - 1.184
+     - 1.194
      - 0.000
    * - ``stn_sched``
-     - 18,929
-     - 3,323
+     - 19,342
+     - 3,338
      - 0
-     - 0.321
+     - 0.324
      - 0.000
    * - ``stn_top`` glue
      - 51
@@ -1295,11 +1296,11 @@ macro areas are those of the Liberty files.
      - 0.001
      - 0.000
    * - Total
-     - 372,474
-     - 71,292
-     - 96
-     - 6.471
-     - 4.137
+     - 332,060
+     - 63,201
+     - 100
+     - 5.848
+     - 4.522
 
 The four flip-flops of the glue hold the clock enable of each engine for a
 cycle, so the access counters of ``stn_sched`` see it beside the registered
@@ -1327,19 +1328,10 @@ holds several wrappers of the same kind. The sizes come from
      - Wrappers and size
      - Bits
      - Why flops
-   * - ``stn_dma`` read buffers, streams 0 and 1
-     - 2P, 64 x 64 each
-     - 8,192
-     - Whole-word writes, one push and one pop per cycle, so a pair of
-       ``RM_IHPSG13_2P_64x32_c2`` per buffer would fit (0.105
-       mm\ :sup:`2` a buffer). Kept in flops by the 4,096-bit rule. Every
-       beat of every transfer passes through a buffer, and the datasheet
-       gives 29.6 pJ per macro access at the typical corner, so the pair would
-       spend about 59 pJ on each push and each pop of a 64-bit beat.
    * - ``stn_dma`` read buffer, stream 2
      - 2P, 16 x 64
      - 1,024
-     - Listed with its stream. A 64-word macro would be three quarters empty
+     - A 64-word macro would be three quarters empty
    * - ``stn_dma`` write buffers
      - 2P, 32 x 72 and two of 16 x 72
      - 4,608
@@ -1368,6 +1360,11 @@ holds several wrappers of the same kind. The sizes come from
      - 1,896 to 2,056
      - No single array reaches 2 kbit. Listed because the four engines
        together hold about 8 kbit
+
+The read buffers of ``stn_dma`` streams 0 and 1 hold 128 beats of 64 bits
+(8,192 bits each), past the 4,096-bit rule, so the wrappers build each from
+two ``RM_IHPSG13_2P_256x32_c2_bm_bist`` macros with half of their words in
+use. These are the four macros of ``stn_dma`` in the area table.
 
 The interleaver check of ``stn_sched`` has a constant table of 3,072 bits
 (the odd prime factors of every K). It is a ROM, built as logic, and holds no
