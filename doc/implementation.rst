@@ -1178,27 +1178,32 @@ machine, so the model's values are carried to Icarus through files.
      - ``make gls-reset``
    * - netlist from X against the model, test ``gls`` with both soft-buffer
        errors and both resets in traffic
-     - 17,960 cycles, 9,294 bytes (1,957 of them of the two damaged soft
+     - 17,910 cycles, 9,294 bytes (1,957 of them of the two damaged soft
        buffers), 192 completion words, 21 directed reads and 10 address
        windows, none wrong, PASS
      - ``make gls-test``
    * - Icarus build and run of the reset test
-     - 1.0 min (4.0 GB) and 0.9 min (1.5 GB)
+     - 1.0 min (3.5 GB) and 0.8 min (1.3 GB)
      - ``make gls-reset``
    * - Icarus build and run of the netlist test
-     - 1.0 min (4.0 GB) and 67.5 min (1.5 GB)
+     - 0.9 min (3.5 GB) and 19.8 min (1.4 GB)
      - ``make gls-test``
 
-These rows come from one ``make gls`` on the netlist of the release RTL,
+These rows come from ``make gls`` on the netlist of the release 1.1 RTL,
 run with two jobs at ``nice -n 10`` right after ``make synth`` and ``make
-timing``, beside two layouts and six other builds that kept the 8 cores at a
-load of 12 to 19. The replay ran at about 4.4 cycles a second. ``make gls``
+timing``, beside three layouts and other builds that kept the 8 cores at a
+load of 11 to 17. The replay ran at about 15 cycles a second. The first
+``make gls`` stopped in the Verilator build of the testbench, because the
+Makefile sets ``OBJCACHE`` to ``ccache`` and ccache was not installed on the
+build machine. It was run again with ``OBJCACHE`` empty and
+``TB_PARALLEL=2``, and kept the Icarus build of the netlist test that the
+first attempt had finished. ``make gls``
 starts from the netlist of ``make synth`` and the built top-level testbench,
 and rebuilds them first when they are out of date.
 
 The blocks of the replay are at most K = 512. A job at K = 6,144 with one
 iteration takes about 6,700 cycles (a load of 3,146, two half-iterations of
-1,585 and the output), so it would add about 12 minutes to the replay at the
+1,585 and the output), so it would add about 7 minutes to the replay at the
 rate above, and it is left out.
 
 The replay checks only what its jobs reach. Of the AXI errors it runs a
