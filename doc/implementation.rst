@@ -293,7 +293,8 @@ Results
 -------
 
 The synthesis and timing rows come from one ``make synth`` and one ``make
-timing`` run on the RTL of release 1.1. Synthesis ran with two units at a
+timing`` run on the current RTL with ``BLOCK_VERSION`` set to 0x00010001,
+which changes one constant of the ``VERSION`` read. Synthesis ran with two units at a
 time (``SYN_JOBS=2``) on an 8-core machine that three layouts and other
 builds kept loaded.
 
@@ -1189,7 +1190,7 @@ machine, so the model's values are carried to Icarus through files.
      - 0.9 min (3.5 GB) and 19.8 min (1.4 GB)
      - ``make gls-test``
 
-These rows come from ``make gls`` on the netlist of the release 1.1 RTL,
+These rows come from ``make gls`` on the netlist of that same RTL,
 run with two jobs at ``nice -n 10`` right after ``make synth`` and ``make
 timing``, beside three layouts and other builds that kept the 8 cores at a
 load of 11 to 17. The replay ran at about 15 cycles a second. The first

@@ -132,9 +132,9 @@ takes 7 to 15 minutes, depending on the load of the machine).
 | encode job at K = 6,144, E = 18,444, first fetch to completion | 8,057 to 8,063 cycles | at most 26,000 (interface note) | `make latency-enc` |
 | line and branch coverage of the RTL | 100.0% and 100.0% | at least 90% | `make coverage` |
 | mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
-| worst setup slack of the block at the slow corner before layout, and of the forward and backward ACS loops | 4.24 ns, 8.96 and 8.29 ns | at least 0 | `make timing` |
+| worst setup slack of the block at the slow corner before layout, and of the forward and backward ACS loops | 3.91 ns, 8.86 and 8.48 ns | at least 0 | `make timing` |
 | worst slack of a path between a port and a register, every unit after the flow's synthesis | 5.42 ns (`stn_qpp`, input to register) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
-| netlist from X: every control output known after reset, and the replay of test `gls` against the model | pass, and pass with 17,960 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
+| netlist from X: every control output known after reset, and the replay of test `gls` against the model | pass, and pass with 17,910 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
 
 Layouts by `make pnr UNIT=<unit>` (`stn_esd` inside `stn_siso`), slack in ns
 at the slow and fast corners after routing. Every unit has every net routed
