@@ -5,10 +5,11 @@ DMA_TB += $(DMA_PROPS)
 $(DMA_SIM): $(DMA_PROPS)
 
 # Every task must end in PASS, so a counterexample, an error or a time-out fails the target.
-# formal-dma-streams holds the unbounded stream proofs, which do not decide yet, outside CI.
+# formal-dma-streams holds the proofs at the product read buffer sizes and the bounded runs
+# from reset, which take too long for CI.
 DMA_FORMAL := $(BUILD)/dma_formal
-DMA_FORMAL_TASKS := outstanding cover reads16 writes
-DMA_FORMAL_STREAM_TASKS := reads16_prove writes_prove reads
+DMA_FORMAL_TASKS := outstanding cover reads0 reads1 reads2 writes0 writes1 writes2
+DMA_FORMAL_STREAM_TASKS := reads0_full reads1_full reads16 reads16_cover writes writes_cover
 DMA_FORMAL_JOBS ?= 2
 
 .PHONY: formal-dma formal-dma-streams

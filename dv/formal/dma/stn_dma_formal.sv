@@ -16,7 +16,8 @@ module stn_dma_formal
     parameter bit [RD_STREAMS-1:0] READ_LEMMAS = '0,  // and per read stream
     parameter bit [WR_STREAMS-1:0] WRITE_LEMMAS = '0,  // and per write stream
     parameter bit DATA_LEMMAS = 1'b0,  // where the watched read beat is held
-    parameter bit COVERS = 1'b0
+    parameter bit COVERS = 1'b0,
+    parameter bit QUEUE_COVERS = 1'b0  // command queue cases within a bounded task's depth
 ) (
     input logic i_clk,
 
@@ -439,6 +440,8 @@ module stn_dma_formal
           if (held == 2) begin
             assert (u_dma.g_rd_stream[r].u_rd_stream.next_beats_r ==
                     u_props.g_rd[r].beats_r[1+done]);
+            // Slot 1 hands over nothing before the done of slot 0
+            assert (u_props.g_rd[r].taken_r[1] == '0);
           end
           if (u_dma.g_rd_stream[r].u_rd_stream.issuing_r) begin
             assert (32'(u_dma.g_rd_stream[r].u_rd_stream.issue_left_r) +
@@ -463,12 +466,24 @@ module stn_dma_formal
       // register. The beats of slot 0 still in the buffer come ahead of those of slot 1.
       if (DATA_LEMMAS) begin : g_data
         localparam int unsigned ADDR_W = $clog2(RD_DEPTH_ALL[r]);
+        localparam bit MACRO = RD_DEPTH_ALL[r] * AXI_DATA_W > stn_prim_pkg::FLOP_RAM_MAX_BITS;
+
+        // The macro row select has no reset. A buffer of one row sets it to zero at every read.
+        if (MACRO) begin : g_row
+          always_comb begin
+            if (rst_n_r && u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r) begin
+              assert (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_macro.read_row_r == '0);
+            end
+          end
+        end
 
         for (genvar k = 0; k < CMD_SLOTS; k++) begin : g_slot
           logic [31:0] place;
           logic [31:0] staged;
           logic [31:0] in_ram;
           logic [ADDR_W-1:0] ram_addr;
+          logic [AXI_DATA_W-1:0] ram_rdata;  // RAM read register
+          logic [AXI_DATA_W-1:0] ram_word;  // RAM word at the watched beat's place
           logic [AXI_DATA_W-1:0] held_data;
 
           assign place = 32'(u_props.g_rd[r].watch_r[k+done]) -
@@ -481,15 +496,27 @@ module stn_dma_formal
           assign ram_addr = ADDR_W'(32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_addr_r) +
                                     in_ram);
 
+          // Lane 0 of a macro buffer sits in its first column
+          if (MACRO) begin : g_macro
+            assign ram_rdata = AXI_DATA_W'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_macro.
+                g_row[0].g_column[0].u_tile.g_256x32.u_macro.B_DOUT);
+            assign ram_word = AXI_DATA_W'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_macro.
+                g_row[0].g_column[0].u_tile.g_256x32.u_macro.memory[8'(ram_addr)]);
+          end else begin : g_array
+            assign ram_rdata = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.rdata_r;
+            assign ram_word = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.memory[
+                ram_addr];
+          end
+
           always_comb begin
             if (place < staged) begin
               held_data = place == 0 ? u_dma.g_rd_stream[r].u_rd_stream.u_buffer.head_r :
                   u_dma.g_rd_stream[r].u_rd_stream.u_buffer.tail_r;
             end else if (u_dma.g_rd_stream[r].u_rd_stream.u_buffer.read_pending_r &&
                          place == staged) begin
-              held_data = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.rdata_r;
+              held_data = ram_rdata;
             end else if (in_ram < 32'(u_dma.g_rd_stream[r].u_rd_stream.u_buffer.stored_r)) begin
-              held_data = u_dma.g_rd_stream[r].u_rd_stream.u_buffer.u_ram.g_array.memory[ram_addr];
+              held_data = ram_word;
             end else begin
               held_data = u_dma.r_data_r;
             end
@@ -500,7 +527,6 @@ module stn_dma_formal
               assert (u_props.g_rd[r].watch_seen_r[k+done] ==
                       (u_props.g_rd[r].received_r[k+done] > u_props.g_rd[r].watch_r[k+done]));
               if (!u_dma.g_rd_stream[r].u_rd_stream.stop_r[k] &&
-                  (k == 0 || !u_dma.g_rd_stream[r].u_rd_stream.stop_r[0]) &&
                   u_props.g_rd[r].watch_seen_r[k+done] &&
                   u_props.g_rd[r].taken_r[k+done] <= u_props.g_rd[r].watch_r[k+done]) begin
                 assert (held_data[DATA_BITS-1:0] == u_props.g_rd[r].watch_data_r[k+done]);
@@ -722,6 +748,45 @@ module stn_dma_formal
         cover (u_props.g_wr[0].accept && u_props.g_wr[0].remaining);
         cover (o_rd_done[1] && o_rd_err[1] && u_props.g_rd[1].held_r == 2'd2);
         cover (o_wr_done[0] && o_wr_err[0] && u_props.g_wr[0].held_r == 2'd2);
+      end
+    end
+  end
+
+  // The younger command after an error response ended the older one, as seen at the done
+  if (QUEUE_COVERS) begin : g_queue_covers
+    logic rd_after_error_r;
+    logic wr_after_error_r;
+    logic rd_error_done;
+    logic wr_error_done;
+
+    assign rd_error_done = o_rd_done[0] && o_rd_err[0] && (u_props.g_rd[0].held_r == 2'd2);
+    assign wr_error_done = o_wr_done[0] && o_wr_err[0] && (u_props.g_wr[0].held_r == 2'd2);
+
+    always_ff @(posedge i_clk) begin
+      if (!rst_n_r) begin
+        rd_after_error_r <= 1'b0;
+        wr_after_error_r <= 1'b0;
+      end else begin
+        if (o_rd_done[0]) begin
+          rd_after_error_r <= rd_error_done;
+        end
+        if (o_wr_done[0]) begin
+          wr_after_error_r <= wr_error_done;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n_r) begin
+        if (CHECK_READS[0]) begin
+          cover (o_rd_valid[0] && i_rd_ready[0] && o_rd_last[0] &&
+                 (rd_after_error_r || rd_error_done));
+          cover (i_rd_abort[0] && (u_dma.g_rd_stream[0].u_rd_stream.held_r == 2'd2));
+        end
+        if (CHECK_WRITES[0]) begin
+          cover (o_wr_done[0] && !o_wr_err[0] && !u_props.g_wr[0].abort_r[0] && wr_after_error_r);
+          cover (i_wr_abort[0] && (u_dma.g_wr_stream[0].u_wr_stream.held_r == 2'd2));
+        end
       end
     end
   end

@@ -234,6 +234,7 @@ module stn_dma_props
           watch_data[0] = watch_data[1];
           requested[1] = '0;
           received[1] = '0;
+          taken[1] = '0;
           error[1] = 1'b0;
           error_late[1] = 1'b0;
         end
