@@ -65,9 +65,9 @@ writes1: smtbmc bitwuzla
 writes2: smtbmc bitwuzla
 reads0_full: smtbmc bitwuzla
 reads1_full: smtbmc bitwuzla
-reads16: smtbmc yices
+reads16: abc bmc3
 reads16_cover: smtbmc yices
-writes: smtbmc yices
+writes: abc bmc3
 writes_cover: smtbmc yices
 
 [script]
