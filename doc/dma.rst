@@ -434,17 +434,18 @@ design's count against the bus (it leads by the burst in the AR register and
 trails by the RLAST in the R register), its limit of eight, the subordinate's
 queued bursts against the bus count, and a read stream's ID on every AR.
 
-The stream properties are checked by bounded model checking from reset, to a
-depth of 10 steps for the reads and 11 for the writes (step 0 is the reset
-cycle). The cover task shows that this reaches the cases of the command queue:
-a second read command taken at step 3 and a second write command at step 4,
-a write ended by an error with two commands held at step 8, a read ended by an
-error with two held at step 9, and the LLR stream alone with eight reads
-outstanding at step 10. A fault that needs more cycles than these depths is
-not found by ``make formal-dma``.
+The stream properties are proved by k-induction, one task for each stream.
+The task checks the properties of its own stream and states the invariants
+below for it, while the other five streams and their clients stay live and
+free, so their bursts, beats and responses interleave with those of the
+checked stream on every channel. Before the model is written the script
+deletes every cell outside the input cone of the assertions, assumptions and
+covers. The unchecked streams then keep only the logic through which they can
+reach the checked one (the arbiters, the address, R and B registers and the W
+order queue).
 
-For the unbounded stream proofs the harness keeps its invariants, matched to
-the command queue. A queue slot of the design is the checker's slot plus the
+The harness states these invariants next to the properties and proves them
+together with them. A queue slot of the design is the checker's slot plus the
 done pulse, because the checker retires a command in the cycle after the
 design has shifted it out. Per stream they state:
 
@@ -454,56 +455,135 @@ design has shifted it out. Per stream they state:
   buffered against the checker's counts, with the beat or response in the R
   or B register and the burst in the address register given to its command,
 * that the subordinate owes the first command's beats ahead of the second
-  one's, and that no burst of the second command goes out while one of the
-  first waits in the address register,
+  one's, that no burst of the second command goes out while one of the first
+  waits in the address register, and that the second command has handed over
+  no beat while the first is held,
 * the remaining beat and burst counts of the command that is issuing,
 * the W order queue against the write streams' claims,
 * the error, abort and stop flags against the checker's,
 * for a read buffer, the write address equal to the read address plus the
   stored beats, and for the watched beat of each held command its place in
-  the buffer behind the beats of the commands ahead.
+  the buffer behind the beats of the commands ahead, whether or not the
+  command ahead was stopped. In a 128-beat buffer the watched lane is read
+  from the first macro column, and the row select of the macro is zero after
+  every read.
 
-The tasks ``reads16_prove`` and ``writes_prove`` state these for 2-step
-k-induction with all the properties. ``writes_prove`` (read buffers of 16
-beats) did not decide. Its induction step ran 15 minutes with bitwuzla and
-12 minutes with yices without a result, and a run with only write stream 0
-checked and 16-beat write buffers was stopped after 12 minutes of its 2-step
-and 2 minutes of a 1-step induction step. The invariants are therefore not
-yet strong enough, or too costly, for the solvers. The proof of the earlier
-write streams with one command closed in about 140 s. ``reads16_prove`` and
-``reads`` have not been run with the invariants of the command queue.
+Several of these restate, as immediate assertions, the concurrent
+assertions of the stream modules, which are on in every simulation that
+compiles them: the reserved and due counts (``a_queue_accounted``), owed
+within due (``a_owed_within_due``), free slots clear
+(``a_free_slots_clear``), the held bound, the issuing and open flags, the
+output stage bound of the buffer (``a_stage_bound``) and, for the write
+streams, the unsent and unanswered counts. The others relate the design to
+the checker or to the subordinate model and exist only in the harness. The
+proofs needed no new assertion in the RTL.
 
-===================== ============================ ============ ============== =======
-task                  properties                   engine       method         result
-===================== ============================ ============ ============== =======
-``outstanding``       ``p_reads_outstanding``      smtbmc yices k-induction,   pass
-                      with 128-beat buffers                     2 steps
-``cover``             the ten cover points of the  smtbmc yices cover, 20      pass
-                      harness, product sizes                    steps
-``reads16``           every ``p_rd_`` property     smtbmc yices bounded, 10    pass
-                      with ``p_rd_watched_beat``,               steps
-                      16-beat buffers
-``writes``            every ``p_wr_`` property,    smtbmc yices bounded, 11    pass
-                      product write buffers                     steps
-``reads``             every ``p_rd_`` property     smtbmc       k-induction,   not run
-                      except the watched beat,     bitwuzla     1 step
-                      product sizes
-``reads16_prove``     as ``reads16``, with the     smtbmc       k-induction,   not run
-                      invariants                   bitwuzla     2 steps
-``writes_prove``      as ``writes``, with the      smtbmc       k-induction,   not
-                      invariants                   bitwuzla     2 steps        decided
-===================== ============================ ============ ============== =======
+With these invariants every stream proof closes at a depth of one step.
+Bitwuzla decides each step in 2 to 9 minutes on the shared machine. Yices did
+not decide the step of write stream 0 within 10 minutes, and a task that
+checks all three write streams at once ran more than 10 minutes with
+bitwuzla without a result, so the streams are proved one at a time. A depth
+of one also makes the base case a single cycle, the reset cycle. A lemma
+that a later change of the RTL breaks therefore shows as UNKNOWN without a
+trace, and the bounded tasks below give the trace from reset.
 
-``make formal-dma`` runs ``outstanding``, ``cover``, ``reads16`` and
-``writes``, and all four pass. With two tasks at a time on a machine shared
-with other jobs, the target took 5.7 minutes of wall time, of which
-``reads16`` took 343 s and ``writes`` 228 s. ``make formal-dma-streams`` runs
-the three unbounded stream tasks outside CI and fails. The read tasks give
-every read stream a 16-beat buffer where the product sizes do not decide, and
-compare the watched read beat in one data bit (``DATA_BITS`` is 1), because
-the design moves all 64 bits with the same enables and never looks at the
-data. The fairness of the arbiters is not claimed.
+The bounded tasks ``reads16`` and ``writes`` check every stream at once from
+reset, to a depth of 11 and 12 steps (step 0 is the reset cycle), with
+``abc bmc3``. The cover
+tasks ``reads16_cover`` and ``writes_cover`` run on the same configuration
+and depth as their bounded task and reach the cases that simulation misses
+most easily:
+
+=================== ======================================================== ====
+task                cover point (stream 0)                                   step
+=================== ======================================================== ====
+``reads16_cover``   an abort with both command slots held                    4
+``reads16_cover``   the last beat of the younger command handed over after   10
+                    an error response ended the older one
+``writes_cover``    an abort with both command slots held                    5
+``writes_cover``    a clean done of the younger command, with its last beat  11
+                    written and answered, after an error response ended the
+                    older one
+=================== ======================================================== ====
+
+In release 1.0 these tasks ran to 10 and 11 steps, one short of the error
+cases, so each was deepened by one step. The ``cover`` task shows further
+cases at the product sizes: a second read command taken at step 3 and a
+second write command at step 4, a write ended by an error with two commands
+held at step 8, a read ended by an error with two held at step 9, and the
+LLR stream alone with eight reads outstanding at step 10.
+
+===================== ================================ ============== ========== ==========
+task                  checks                           sizes          method     result
+===================== ================================ ============== ========== ==========
+``outstanding``       ``p_reads_outstanding``          product        k-ind. 2   PASS
+``cover``             the ten cover points of the      product        cover 20   PASS
+                      harness
+``reads0`` to         every ``p_rd_`` property of      16-beat read   k-ind. 1   PASS
+``reads2``            stream 0, 1 or 2, watched beat   buffers
+``writes0`` to        every ``p_wr_`` property of      product write  k-ind. 1   PASS
+``writes2``           stream 0, 1 or 2                 buffers
+``reads0_full``,      every ``p_rd_`` property of      product        k-ind. 1   PASS
+``reads1_full``       stream 0 or 1, watched beat
+``reads16``           every ``p_rd_`` property, all    16-beat read   BMC 11     PASS
+                      streams at once                  buffers
+``writes``            every ``p_wr_`` property, all    product write  BMC 12     PASS
+                      streams at once                  buffers
+``reads16_cover``,    the cover points above           as their       cover 11,  PASS
+``writes_cover``                                       bounded task   12
+===================== ================================ ============== ========== ==========
+
+Commands are 1 to 65,535 bytes at any address in every task, so bursts have
+1 to 16 beats and a command has up to 8,193 beats. The read tasks compare the
+watched read beat in one data bit (``DATA_BITS`` is 1), because the design
+moves all 64 bits with the same enables and never looks at the data. The
+watched beat is any beat of the command, because the script makes every
+undriven net a free value before ``prep``. Stream 2 has a 16-beat read buffer
+at the product sizes too, so ``reads2`` proves it at its own size, with 16-beat
+buffers on the two unchecked read streams. The fairness of the arbiters is
+not claimed.
+
+Together the tasks prove every stream property at the product buffer sizes.
+CI runs the read proofs at 16-beat read buffers, where the buffer RAM is an
+array of flip-flops. At 128 beats the buffer is the SRAM macro model, and a
+product-size read step takes 6 to 9 minutes.
+
+``make formal-dma`` runs ``outstanding``, ``cover`` and the six stream proofs
+above. ``make formal-dma-streams`` runs the product-size read proofs, the
+bounded tasks and their covers outside CI, because the stream proofs already
+cover the configurations of the bounded tasks and the whole set would take
+about three times the time CI allows. Both targets fail unless every task
+ends in PASS.
+
+We measured the times below on the shared 8-core machine at a load average
+near 14, with two tasks at a time. ``make formal-dma`` took 8 min 31 s of
+wall time, with ``make lint`` running beside it for part of that time. For a
+proof the table gives the time of its induction step, which is nearly all of
+the task, and for the other tasks the time of the engine.
+
+================== ================= ==========
+target             task              time
+================== ================= ==========
+formal-dma         ``outstanding``   16 s
+formal-dma         ``cover``         37 s
+formal-dma         ``reads0``        2 min 54 s
+formal-dma         ``reads1``        3 min 19 s
+formal-dma         ``reads2``        2 min 34 s
+formal-dma         ``writes0``       3 min 2 s
+formal-dma         ``writes1``       1 min 50 s
+formal-dma         ``writes2``       2 min 17 s
+formal-dma-streams ``reads0_full``   5 min 42 s
+formal-dma-streams ``reads1_full``   8 min 19 s
+formal-dma-streams ``reads16``       22 s
+formal-dma-streams ``reads16_cover`` 4 s
+formal-dma-streams ``writes``        13 s
+formal-dma-streams ``writes_cover``  4 s
+================== ================= ==========
+
+The bounded tasks run on ``abc bmc3``, whose times the table gives. With
+smtbmc and yices, ``writes`` took 4 min 12 s and ``reads16`` had not finished
+its last step after 11 minutes.
 
 The checker is bound into ``make test-dma`` and the top-level testbench, so
-every stream property is also checked there in simulation, beyond the depths
-of the bounded tasks and at the product sizes.
+every stream property is also checked there in simulation at the product
+sizes.

@@ -22,7 +22,9 @@ passed. ``FORMAL_TARGETS`` selects a subset, and ``FORMAL_TIMEOUT`` (900 s)
 limits each of the two targets below and each bug run. One run of ``make
 formal QPP_FORMAL_JOBS=2``, which keeps every target at two SymbiYosys tasks
 at a time, passed 23 tasks and caught all four bugs in 19 min 4 s on the
-shared machine at a load average near 14.
+shared machine at a load average near 14. That run came before the DMA
+stream proofs replaced the two bounded DMA tasks, which adds four tasks to
+``formal-dma`` (DMA note, section "Formal checks", for its time).
 
 Scheduler environment
 ---------------------
@@ -509,11 +511,12 @@ formal-esd   prove_w20   the same at W = 20                           k-ind. 4  
 formal-esd   cover       a later pass next to an earlier decision,    cover 40   PASS
                          start-state cases
 formal-dma   outstanding at most eight reads outstanding              k-ind. 2   PASS
-formal-dma   reads16     read beats reach their own command once and  BMC 10     PASS
-                         in order, errors end only their own command,
-                         16-beat read buffers
-formal-dma   writes      write responses reach their own command,     BMC 11     PASS
-                         errors end only their own command
+formal-dma   reads0 to   read beats reach their own command once and  k-ind. 1   PASS
+             reads2      in order, errors end only their own command,
+                         one stream each, 16-beat read buffers
+formal-dma   writes0 to  write responses reach their own command,     k-ind. 1   PASS
+             writes2     errors end only their own command, one
+                         stream each, product write buffers
 formal-dma   cover       eight reads open from one stream, a second   cover 20   PASS
                          command held, error endings
 formal-order base        all order, progress and reset assertions     BMC 42     PASS
@@ -534,9 +537,12 @@ formal-bugs  base        four deliberate test bugs on copies          BMC 42, 32
 ============ =========== ============================================ ========== ==========
 
 The stream properties of ``stn_dma`` with two commands per stream are
-checked to a bounded depth in ``make formal``. Their unbounded proofs
-(``make formal-dma-streams``) do not decide and run outside it (DMA note,
-section "Formal checks").
+proved without a bound in ``make formal``, one stream per task, at 16-beat
+read buffers and the product write buffers. The proofs at the product read
+buffers, and the bounded runs from reset (11 steps for the reads, 12 for the
+writes) with their covers, run in ``make formal-dma-streams`` outside it. The
+DMA note, section "Formal checks", gives their results and run times, which
+are not part of the run below.
 
 Run times
 ~~~~~~~~~
