@@ -479,7 +479,7 @@ the checker or to the subordinate model and exist only in the harness. The
 proofs needed no new assertion in the RTL.
 
 With these invariants every stream proof closes at a depth of one step.
-Bitwuzla decides each step in 2 to 9 minutes on the shared machine. Yices did
+Bitwuzla decides each step in 2 to 10 minutes on the shared machine. Yices did
 not decide the step of write stream 0 within 10 minutes, and a task that
 checks all three write streams at once ran more than 10 minutes with
 bitwuzla without a result, so the streams are proved one at a time. A depth
@@ -546,7 +546,7 @@ not claimed.
 Together the tasks prove every stream property at the product buffer sizes.
 CI runs the read proofs at 16-beat read buffers, where the buffer RAM is an
 array of flip-flops. At 128 beats the buffer is the SRAM macro model, and a
-product-size read step takes 6 to 9 minutes.
+product-size read step takes 6 to 10 minutes.
 
 ``make formal-dma`` runs ``outstanding``, ``cover`` and the six stream proofs
 above. ``make formal-dma-streams`` runs the product-size read proofs, the
@@ -557,7 +557,8 @@ ends in PASS.
 
 We measured the times below on the shared 8-core machine at a load average
 near 14, with two tasks at a time. ``make formal-dma`` took 8 min 31 s of
-wall time, with ``make lint`` running beside it for part of that time. For a
+wall time, with ``make lint`` running beside it for part of that time, and
+``make formal-dma-streams`` took 10 min 2 s. For a
 proof the table gives the time of its induction step, which is nearly all of
 the task, and for the other tasks the time of the engine.
 
@@ -572,11 +573,11 @@ formal-dma         ``reads2``        2 min 34 s
 formal-dma         ``writes0``       3 min 2 s
 formal-dma         ``writes1``       1 min 50 s
 formal-dma         ``writes2``       2 min 17 s
-formal-dma-streams ``reads0_full``   5 min 42 s
-formal-dma-streams ``reads1_full``   8 min 19 s
-formal-dma-streams ``reads16``       22 s
+formal-dma-streams ``reads0_full``   6 min 53 s
+formal-dma-streams ``reads1_full``   9 min 43 s
+formal-dma-streams ``reads16``       20 s
 formal-dma-streams ``reads16_cover`` 4 s
-formal-dma-streams ``writes``        13 s
+formal-dma-streams ``writes``        16 s
 formal-dma-streams ``writes_cover``  4 s
 ================== ================= ==========
 
