@@ -551,8 +551,8 @@ product-size read step takes 6 to 10 minutes.
 ``make formal-dma`` runs ``outstanding``, ``cover`` and the six stream proofs
 above. ``make formal-dma-streams`` runs the product-size read proofs, the
 bounded tasks and their covers outside CI, because the stream proofs already
-cover the configurations of the bounded tasks and the whole set would take
-about three times the time CI allows. Both targets fail unless every task
+cover the configurations of the bounded tasks and adding them would more
+than double the time of ``formal-dma``. Both targets fail unless every task
 ends in PASS.
 
 We measured the times below on the shared 8-core machine at a load average
