@@ -167,7 +167,7 @@ The energy rows count forward-metric and boundary-metric accesses together
 | `make accuracy` compares error counts, not which frames failed. | The same failed frames with and without early state decision rest on `make esd-study`. | accuracy note, "Results" |
 | Boundary-memory accesses at decided window boundaries are not skipped. | Skipping them would change decoded values. | early-state-decision note, "Boundary memory" |
 | `make formal-esd` proves one engine at W = 10 and 20 only, and its induction lemmas are formal-only. | Other W rest on simulation, and the lemmas refer to internal signals and the harness schedule. | early-state-decision note, "Formal proof" |
-| `make formal-dma` checks the two-command stream properties only to 10 steps (reads) and 11 (writes). | Their unbounded proofs (`make formal-dma-streams`) do not decide. | DMA note, "Formal checks" |
+| `make formal-dma` proves the stream properties by one-step induction, each stream on its own, with 16-beat read buffers, and the proofs at the product read buffers and the bounded runs from reset (11 and 12 steps) run outside CI in `make formal-dma-streams`. | Those runs take about 10 minutes more, and a broken lemma shows in CI as an undecided step without a trace. | DMA note, "Formal checks" |
 | `make formal-qpp` is a bounded proof at K = 40 to 64. | Larger K, the first decoder, the wrap and the one-lane form rest on `make test-qpp` and assertions. | QPP interleaver note, "Formal proof" |
 | The job-order and ownership proofs use free models for the decode stage and the readers of `stn_stop`, and some invariants stay formal-only or top-level only. | Four ring slots and free models keep the proofs small, so those parts rest on simulation. | formal proofs note, "Limits" |
 | The `base` tasks of `make formal-order` and `make formal-own` stop at 42 and 32 cycles from reset. | A later fault fails the target only as an undecided induction step, without a trace. | formal proofs note, "Base case from reset" |
