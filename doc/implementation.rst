@@ -431,9 +431,10 @@ with an ideal clock. Every unit was checked before its layout started.
 
 Each row below is the output of ``syn/pnr_report.py`` at the end of ``make
 pnr UNIT=<unit>``. The rows of ``stn_csr`` and ``stn_sched`` are on the
-current RTL. The rows of ``stn_dma``, ``stn_stop`` and ``stn_ratedm`` are on
-the RTL of release 1.0, which these units have changed since (section
-"Layouts after release 1.0"), and the other rows are on the current RTL. Slack is in ns, at 15.625 ns with the port delays
+current RTL, and so is the failing row of ``stn_dma``. The rows of
+``stn_stop`` and ``stn_ratedm`` are on the RTL of release 1.0, which these
+units have changed since (section "Layouts after release 1.0"), and the other
+rows are on the current RTL. Slack is in ns, at 15.625 ns with the port delays
 of the constraint file, after routing with the extracted parasitics. Setup
 is the worst setup slack and hold the worst hold slack at each corner. The
 slew and capacitance columns count the pins over the library limits after
@@ -468,13 +469,13 @@ routing.
      - 36%
      - pass, second run (see below)
    * - ``stn_dma``
-     - 1.388, 4.268
-     - 0.455, 0.188
+     - 2.592, 4.777
+     - 0.220, 0.079
      - 0, 0
-     - 0, 0
-     - 71,092, 0
-     - 32%
-     - pass, second run (see below)
+     - 1, 8
+     - 41,917, 4
+     - 37%
+     - fail, current RTL (section "Layouts after release 1.0")
    * - ``stn_stop``
      - 1.967, 4.518
      - 0.455, 0.188
@@ -969,14 +970,59 @@ detailed router reached zero violations in 25 iterations (18,497, 8,750,
 round of antenna repair put 23 diodes on 11 violations, which the router
 cleared.
 
-The runs of ``stn_stop`` (two threads) and ``stn_dma`` (three threads) on
-the current RTL had not finished when these notes were written. Both ended
-their global routes without overflow (``5_1_grt``). ``stn_stop`` reached zero
-violations in the detailed router (38,916, 11,140, 9,061, 249, 14, then 8
-for sixteen iterations, 0), and its first antenna round put 153 diodes on 78
-violations, whose routes were being repaired. ``stn_dma`` had run two
-iterations of the detailed router (16,866 and 3,931).
-``stn_ratedm`` has not been laid out on the current RTL.
+Earlier runs of ``stn_stop`` and ``stn_dma`` on the current RTL did not
+finish. For release 1.1 we started ``make pnr`` again for ``stn_dma`` (three
+threads), ``stn_ratedm`` (three threads) and ``stn_stop`` (two threads), each
+from its own synthesis, on RTL whose only difference from release 1.1 is the
+``VERSION`` value of ``stn_csr``. The three runs started together and shared
+the machine with other builds. ``stn_dma`` ended in 3 h 18 min and fails
+``make pnr``. ``stn_ratedm`` and ``stn_stop`` had not finished when these
+notes were written, so their rows in the table above are still those of
+release 1.0.
+
+* ``stn_dma`` (46,445 instances at the floorplan) inserted 1,744 delay cells
+  for 4,380 hold endpoints after clock-tree synthesis and 63 for 119 after
+  global routing. The global route had no overflow, and its antenna repair
+  inserted 370 jumpers and 47 diodes (362 violations, then 39, 17 and none).
+  The detailed router reached zero violations in six iterations (16,866,
+  3,931, 2,754, 129, 1, 0). Antenna repair then put 48 diodes on 38
+  violations and 3 on 3, and the router cleared the repaired routes each
+  time (429, 41, 34, 0, then 19, 0). A third round put one diode on one
+  violation, cleared in three iterations (3, 1, 0), and the final antenna
+  check found no violation.
+* ``stn_ratedm`` (74,584 instances at the floorplan) inserted 1,057 delay
+  cells for 983 hold endpoints after clock-tree synthesis and 11 for 11 after
+  global routing. The global route had no overflow, and its antenna repair
+  inserted 132 jumpers and 7 diodes (119 violations, then 3, 1 and none).
+  The detailed router reached zero violations in six iterations (19,737,
+  5,050, 4,158, 210, 1, 0). The first antenna round put 37 diodes on 31
+  violations, and the router was clearing the repaired routes (78, 46, 0).
+* ``stn_stop`` (139,241 instances at the floorplan) inserted 754 delay cells
+  for 530 hold endpoints after clock-tree synthesis and none after global
+  routing. The global route had no overflow, and its antenna repair inserted
+  356 jumpers and 50 diodes (275 violations, then 18, 8 and none). The
+  detailed router had run one iteration (38,916 violations).
+
+``stn_dma`` now holds its two 128-beat read buffers in four
+``RM_IHPSG13_2P_256x32_c2_bm_bist`` macros, and the unit has none of the
+macro settings of ``stn_llrmem``, ``stn_siso`` and ``stn_csr``. The routed
+unit meets setup and hold at both corners and has no unrouted net or router
+violation, but it fails on the macro pins:
+
+* one slew violation, ``A_DIN[4]`` of the stream 0 macro of column 0,
+  0.77 ns against the 0.60 ns limit of the slow corner,
+* eight capacitance violations at read-data outputs (``B_DOUT``) of three
+  of the macros, 0.07 to 0.09 pF against the 0.064 pF limit of a macro
+  output.
+
+These are the failures that the slew and capacitance margins of
+``stn_llrmem`` and ``stn_siso`` were added for. ``stn_dma`` will take the
+same margins in ``syn/orfs/config.mk`` and be laid out again from its
+placement, because the repair after placement is the first to use them.
+Neither was done in this round. The report of its global route had also
+given ``A_CLK`` and ``B_CLK`` of two macros 0.42 and 0.43 ns at the fast
+corner (limit 0.38 ns), driven by two ``sg13g2_buf_16`` 0.4 to 1.3 mm away,
+but the routed clock pins are within the limit.
 
 Netlist tests
 -------------
