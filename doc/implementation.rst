@@ -995,13 +995,15 @@ release 1.0.
   global routing. The global route had no overflow, and its antenna repair
   inserted 132 jumpers and 7 diodes (119 violations, then 3, 1 and none).
   The detailed router reached zero violations in six iterations (19,737,
-  5,050, 4,158, 210, 1, 0). The first antenna round put 37 diodes on 31
-  violations, and the router was clearing the repaired routes (78, 46, 0).
+  5,050, 4,158, 210, 1, 0). Antenna repair then put 37 diodes on 31
+  violations and 4 on 3, and the router cleared the repaired routes each
+  time (78, 46, 0, then 77, 0). The final antenna check found no violation,
+  and the run was in its final report stage.
 * ``stn_stop`` (139,241 instances at the floorplan) inserted 754 delay cells
   for 530 hold endpoints after clock-tree synthesis and none after global
   routing. The global route had no overflow, and its antenna repair inserted
   356 jumpers and 50 diodes (275 violations, then 18, 8 and none). The
-  detailed router had run one iteration (38,916 violations).
+  detailed router had run two iterations (38,916 and 11,140 violations).
 
 ``stn_dma`` now holds its two 128-beat read buffers in four
 ``RM_IHPSG13_2P_256x32_c2_bm_bist`` macros, and the unit has none of the
