@@ -431,9 +431,9 @@ with an ideal clock. Every unit was checked before its layout started.
 
 Each row below is the output of ``syn/pnr_report.py`` at the end of ``make
 pnr UNIT=<unit>``. The rows of ``stn_csr`` and ``stn_sched`` are on the
-current RTL, and so is the failing row of ``stn_dma``. The rows of
-``stn_stop`` and ``stn_ratedm`` are on the RTL of release 1.0, which these
-units have changed since (section "Layouts after release 1.0"), and the other
+current RTL, and so are the rows of ``stn_ratedm`` and ``stn_dma``. The row
+of ``stn_stop`` is on the RTL of release 1.0, which the unit has changed
+since (section "Layouts after release 1.0"), and the other
 rows are on the current RTL. Slack is in ns, at 15.625 ns with the port delays
 of the constraint file, after routing with the extracted parasitics. Setup
 is the worst setup slack and hold the worst hold slack at each corner. The
@@ -493,13 +493,13 @@ routing.
      - 38%
      - pass, fifth run, current RTL (see below)
    * - ``stn_ratedm``
-     - 2.337, 5.034
-     - 0.455, 0.187
+     - 2.339, 5.017
+     - 0.449, 0.187
      - 0, 0
      - 0, 0
-     - 43,675, 0
+     - 43,294, 0
      - 30%
-     - pass, third run, resumed from its global route (see below)
+     - pass, current RTL (section "Layouts after release 1.0")
    * - ``stn_sched``
      - 2.580, 4.825
      - 0.397, 0.189
@@ -976,9 +976,9 @@ threads), ``stn_ratedm`` (three threads) and ``stn_stop`` (two threads), each
 from its own synthesis, on RTL whose only difference from release 1.1 is the
 ``VERSION`` value of ``stn_csr``. The three runs started together and shared
 the machine with other builds. ``stn_dma`` ended in 3 h 18 min and fails
-``make pnr``. ``stn_ratedm`` and ``stn_stop`` had not finished when these
-notes were written, so their rows in the table above are still those of
-release 1.0.
+``make pnr``. ``stn_ratedm`` passes, with no slew or capacitance violation,
+in 3 h 24 min. ``stn_stop`` had not finished when these notes were written,
+so its row in the table above is still that of release 1.0.
 
 * ``stn_dma`` (46,445 instances at the floorplan) inserted 1,744 delay cells
   for 4,380 hold endpoints after clock-tree synthesis and 63 for 119 after
@@ -997,8 +997,7 @@ release 1.0.
   The detailed router reached zero violations in six iterations (19,737,
   5,050, 4,158, 210, 1, 0). Antenna repair then put 37 diodes on 31
   violations and 4 on 3, and the router cleared the repaired routes each
-  time (78, 46, 0, then 77, 0). The final antenna check found no violation,
-  and the run was in its final report stage.
+  time (78, 46, 0, then 77, 0). The final antenna check found no violation.
 * ``stn_stop`` (139,241 instances at the floorplan) inserted 754 delay cells
   for 530 hold endpoints after clock-tree synthesis and none after global
   routing. The global route had no overflow, and its antenna repair inserted
