@@ -971,14 +971,14 @@ round of antenna repair put 23 diodes on 11 violations, which the router
 cleared.
 
 Earlier runs of ``stn_stop`` and ``stn_dma`` on the current RTL did not
-finish. For release 1.1 we started ``make pnr`` again for ``stn_dma`` (three
-threads), ``stn_ratedm`` (three threads) and ``stn_stop`` (two threads), each
-from its own synthesis, on RTL whose only difference from release 1.1 is the
-``VERSION`` value of ``stn_csr``. The three runs started together and shared
+finish. We started ``make pnr`` again for ``stn_dma`` (three threads),
+``stn_ratedm`` (three threads) and ``stn_stop`` (two threads), each from its
+own synthesis, on the current RTL. The three runs started together and shared
 the machine with other builds. ``stn_dma`` ended in 3 h 18 min and fails
 ``make pnr``. ``stn_ratedm`` passes, with no slew or capacitance violation,
 in 3 h 24 min. ``stn_stop`` had not finished when these notes were written,
-so its row in the table above is still that of release 1.0.
+and its run was ended at the close of the session, so its row in the table
+above is still that of release 1.0.
 
 * ``stn_dma`` (46,445 instances at the floorplan) inserted 1,744 delay cells
   for 4,380 hold endpoints after clock-tree synthesis and 63 for 119 after

@@ -124,7 +124,7 @@ endif
 # capacitance violations on macro input nets. The repair therefore aims 30% under
 # the slew limit and 20% under the capacitance limit in the two units whose
 # macro inputs failed.
-ifneq ($(filter $(STN_TOP),stn_llrmem stn_siso),)
+ifneq ($(filter $(STN_TOP),stn_llrmem stn_siso stn_dma),)
 export SLEW_MARGIN = 30
 export CAP_MARGIN = 20
 endif
@@ -135,9 +135,13 @@ endif
 # 40% under the limit. The routed stn_csr had 0.08 pF on two read-data outputs
 # of its ring macro, each with one load about 340 um away, and takes the same
 # margin.
-ifneq ($(filter $(STN_TOP),stn_llrmem stn_siso stn_csr),)
+ifneq ($(filter $(STN_TOP),stn_llrmem stn_siso stn_csr stn_dma),)
 export CAP_MARGIN = 40
 endif
+
+# stn_dma, with its read buffers in macros since release 1.0, routed with one
+# slew violation on a macro data input and eight capacitance violations on
+# macro read-data outputs (0.07 to 0.09 pF), so it takes the same margins.
 
 # The flow places a tie cell beside its load before the macros are placed, and
 # global placement then moves it anywhere. The routed stn_llrmem had tie cells

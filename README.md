@@ -37,8 +37,9 @@ result status, buffer flag and sequencing fields. `stn_csr` is split into
 longer compares halting jobs, because at most one job halts dispatch before
 `RESUME`. `stn_stop_reader` resets its position and job fields. All nine
 layout units passed `make pnr` in release 1.0, and of the changed units
-`stn_csr` and `stn_sched` pass on the current RTL (implementation note,
-section "Layouts after release 1.0"). The renamed read-port registers of
+`stn_csr`, `stn_sched` and `stn_ratedm` pass on the current RTL, `stn_dma`
+fails on slew and capacitance at its macros, and `stn_stop` has no finished
+run (implementation note, section "Layouts after release 1.0"). The renamed read-port registers of
 `stn_llrmem` and `stn_qpp` were proved equivalent to their laid-out RTL. The
 block misses both energy targets (mean iterations and the saving of early
 state decision), and its other open points are the known issues below.
@@ -138,7 +139,10 @@ takes 7 to 15 minutes, depending on the load of the machine).
 
 Layouts by `make pnr UNIT=<unit>` (`stn_esd` inside `stn_siso`), slack in ns
 at the slow and fast corners after routing. Every unit has every net routed
-and no router, slew or capacitance violation, as required.
+and no router violation. Every unit but `stn_dma` on the current RTL has no
+slew or capacitance violation, as required, and `stn_stop` has a layout of
+the release 1.0 RTL only (implementation note, section "Layouts after
+release 1.0").
 
 | unit | RTL | setup slack | hold slack | unrouted, router, slew, cap |
 | --- | --- | --- | --- | --- |
@@ -148,9 +152,9 @@ and no router, slew or capacitance violation, as required.
 | `stn_enc` | final | 3.056, 5.275 | 0.109, 0.046 | 0, 0, 0, 0 |
 | `stn_csr` | current | 3.779, 5.252 | 0.465, 0.194 | 0, 0, 0, 0 |
 | `stn_sched` | current | 2.580, 4.825 | 0.397, 0.189 | 0, 0, 0, 0 |
-| `stn_dma` | release 1.0 | 1.388, 4.268 | 0.455, 0.188 | 0, 0, 0, 0 |
+| `stn_dma` | current, fails | 2.592, 4.777 | 0.220, 0.079 | 0, 0, 1, 8 |
 | `stn_stop` | release 1.0 | 1.967, 4.518 | 0.455, 0.188 | 0, 0, 0, 0 |
-| `stn_ratedm` | release 1.0 | 2.337, 5.034 | 0.455, 0.187 | 0, 0, 0, 0 |
+| `stn_ratedm` | current | 2.339, 5.017 | 0.449, 0.187 | 0, 0, 0, 0 |
 
 The energy rows count forward-metric and boundary-metric accesses together
 (accuracy note, sections "Saving under each stop rule" and "Energy run").
@@ -183,6 +187,7 @@ The energy rows count forward-metric and boundary-metric accesses together
 | The netlist test runs early state decision at T = 60, and its CRC job reads back 3 decided-state words. | T = 80, S = 4 decided no stage in the first 50 K = 512 channels of its draw. | implementation note, "Netlist tests" |
 | The netlist replay runs no AXI error on the LLR read, decoded-bit write or encoder streams and no block above K = 512. | It checks what its jobs reach, and a K = 6,144 job would add about 12 minutes. | implementation note, "Netlist tests" |
 | The netlist test replays the inputs of the class-based testbench instead of running it. | A Verilator build of the netlist did not finish its front end in 43 minutes. | implementation note, "Netlist tests" |
+| `stn_dma` on the current RTL fails `make pnr` on one slew and eight capacitance violations at its read-buffer macros, and `stn_stop` has no finished layout of the current RTL, so release 1.1 is not marked. | The macros are new in `stn_dma` and the unit had no repair margins, which it now has, and the `stn_stop` run did not finish in its session. | implementation note, "Layouts after release 1.0" |
 | Two mutants are waived, and the removal of the neighbour-beta held flag of `stn_siso` is not proved. | The reasons are in `dv/mutants/waivers.tsv`, and the removal rests on simulation and an assertion. | mutant note, "Rows that left the table" |
 | At a read and write latency of 64 cycles the loads miss their budgets by 17 and 21 cycles. | Nothing inside a load hides its first read and last write response. | test plan, "Throughput with a slow memory" |
 | The DROPPED access counter is checked against a bound only. | It depends on when the CRC verdict arrives. | interface note, "Dropped half-iterations" |
