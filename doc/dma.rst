@@ -615,6 +615,13 @@ The bounded tasks run on ``abc bmc3``, whose times the table gives. With
 smtbmc and yices, ``writes`` took 4 min 12 s and ``reads16`` had not finished
 its last step after 11 minutes.
 
+Under the full CI command, beside the coverage and mutant runs, the same
+steps took 14 to 18 minutes, and with two tasks at a time and a limit of
+1,200 s counted from the start of ``sby``, ``writes0`` and ``writes2`` ran
+out of time before their solvers finished. ``make formal-dma`` therefore runs
+four tasks at a time (``DMA_FORMAL_JOBS``), and each stream proof has a limit
+of 2,700 s.
+
 The checker is bound into ``make test-dma`` and the top-level testbench, so
 every stream property is also checked there in simulation at the product
 sizes.

@@ -1971,9 +1971,16 @@ required cover point that no test hits.
 CI run
 ------
 
-``.ci/run`` runs ``make -j8 lint test elab coverage formal mutants``. Its last
-run was on a clean clone with an empty ``HOME``, on an eight-core machine with
-three layouts beside it. Lint, test (125 top-level runs, of which the two
+``.ci/run`` runs ``make -j8 lint test elab coverage formal mutants``. Its
+latest run, on a clean clone with an empty ``HOME`` beside two layouts,
+passed lint and elab and failed in ``make formal-dma``, whose stream proofs
+``writes0`` and ``writes2`` reached their limit of 1,200 s under the load of
+the other targets (DMA note, section "Formal checks"). The other targets
+stopped with it, so that run gives no test, coverage or mutant result. The
+limits were raised and the tasks run four at a time, and ``make formal-dma``
+and ``make test-top`` were run again on their own, not the whole command.
+The run before it was on a clean clone with an empty ``HOME``, on an
+eight-core machine with three layouts beside it. Lint, test (125 top-level runs, of which the two
 listed known issues failed as listed), elab, the 23 formal tasks with the
 four deliberate formal bugs and all 37 mutant rows passed. The run failed in
 ``coverage`` on one exclusion pattern that no longer matched the edited

@@ -10,7 +10,7 @@ $(DMA_SIM): $(DMA_PROPS)
 DMA_FORMAL := $(BUILD)/dma_formal
 DMA_FORMAL_TASKS := outstanding cover reads0 reads1 reads2 writes0 writes1 writes2
 DMA_FORMAL_STREAM_TASKS := reads0_full reads1_full reads16 reads16_cover writes writes_cover
-DMA_FORMAL_JOBS ?= 2
+DMA_FORMAL_JOBS ?= 4
 
 .PHONY: formal-dma formal-dma-streams
 

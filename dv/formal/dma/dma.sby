@@ -21,22 +21,22 @@ cover: mode cover
 cover: depth 20
 reads0: mode prove
 reads0: depth 1
-reads0: timeout 1200
+reads0: timeout 2700
 reads1: mode prove
 reads1: depth 1
-reads1: timeout 1200
+reads1: timeout 2700
 reads2: mode prove
 reads2: depth 1
-reads2: timeout 1200
+reads2: timeout 2700
 writes0: mode prove
 writes0: depth 1
-writes0: timeout 1200
+writes0: timeout 2700
 writes1: mode prove
 writes1: depth 1
-writes1: timeout 1200
+writes1: timeout 2700
 writes2: mode prove
 writes2: depth 1
-writes2: timeout 1200
+writes2: timeout 2700
 reads0_full: mode prove
 reads0_full: depth 1
 reads0_full: timeout 1800
