@@ -1977,8 +1977,10 @@ passed lint and elab and failed in ``make formal-dma``, whose stream proofs
 ``writes0`` and ``writes2`` reached their limit of 1,200 s under the load of
 the other targets (DMA note, section "Formal checks"). The other targets
 stopped with it, so that run gives no test, coverage or mutant result. The
-limits were raised and the tasks run four at a time, and ``make formal-dma``
-and ``make test-top`` were run again on their own, not the whole command.
+limits were raised and the tasks run four at a time. ``make formal-dma``
+then passed its eight tasks in 7 minutes beside ``make test-top``, which
+passed 123 runs with the two listed known issues failing as listed. The whole
+command was not run again.
 The run before it was on a clean clone with an empty ``HOME``, on an
 eight-core machine with three layouts beside it. Lint, test (125 top-level runs, of which the two
 listed known issues failed as listed), elab, the 23 formal tasks with the
