@@ -80,7 +80,7 @@ test: $(TESTS)
 	@echo "all test targets passed: $(TESTS)"
 
 # ELAB
-elab:
+elab: budgets
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 	@echo "elab passed"

@@ -13,11 +13,23 @@ SYN_LIST = $(shell awk '$$1 == "-f" { while ((getline line < $$2) > 0) print lin
 SYN_RTL_stn_top := $(call SYN_LIST,rtl/top/stn_top.f)
 SYN_RTL_stn_siso := rtl/pkg/stn_pkg.sv $(call SYN_LIST,rtl/prim/prim.f rtl/esd/esd.f rtl/siso/siso.f)
 
-.PHONY: synth timing-siso timing pnr pnr-ports syn-pdk
+.PHONY: synth timing-siso timing pnr pnr-ports syn-pdk budgets
 
 syn-pdk:
 	@test -n "$(PDK_ROOT)" && test -d "$(PDK_ROOT)/ihp-sg13g2" || \
 	  { echo "PDK_ROOT must point to a PDK folder that holds ihp-sg13g2"; exit 1; }
+
+# PORT BUDGETS
+# Every net of stn_top against the unit port budgets that the layouts are
+# signed off with, and the clock-gate insertion delay against its budget
+BUDGET_BUILD := $(BUILD)/budgets
+BUDGET_TABLE := syn/orfs/budgets.tsv
+
+budgets: | syn-pdk
+	@mkdir -p $(BUDGET_BUILD)
+	@BUDGET_JSON=$(BUDGET_BUILD)/stn_top.json $(YOSYS) -q -l $(BUDGET_BUILD)/yosys.log -c syn/budgets.tcl
+	@$(PYTHON) syn/budgets.py $(BUDGET_BUILD)/stn_top.json $(BUDGET_TABLE)
+	@BUDGET_OUT=$(BUDGET_BUILD) STN_BUDGETS=$(BUDGET_TABLE) $(STA) -no_splash -exit syn/budgets_gate.tcl
 
 # SYNTHESIS
 SYN_RUN = @mkdir -p $(SYN_BUILD); \
@@ -38,7 +50,7 @@ synth: $(SYN_BUILD)/stn_top.v
 
 # PRE-LAYOUT TIMING
 STA_RUN = @top=$(basename $(<F)); \
-	STA_TOP=$$top STA_OUT=$(SYN_BUILD) $(STA) -no_splash -exit syn/timing.tcl > $(SYN_BUILD)/sta_$$top.log 2>&1 || \
+	STA_TOP=$$top STA_OUT=$(SYN_BUILD) STN_BUDGETS=$(BUDGET_TABLE) $(STA) -no_splash -exit syn/timing.tcl > $(SYN_BUILD)/sta_$$top.log 2>&1 || \
 	  { tail -20 $(SYN_BUILD)/sta_$$top.log; exit 1; }; \
 	echo "$(SYN_BUILD)/timing_$$top.txt"; \
 	grep -E "^(worst|total|setup|max) " $(SYN_BUILD)/timing_$$top.txt
@@ -68,7 +80,7 @@ PNR_CHECK = @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-
 	case " $(PNR_UNITS) " in *" $(UNIT) "*) ;; *) echo "UNIT must be one of $(PNR_UNITS)"; exit 1 ;; esac; \
 	mkdir -p $(PNR_BUILD)/$(UNIT)
 
-pnr: | syn-pdk
+pnr: budgets | syn-pdk
 	$(PNR_CHECK)
 	$(call PNR_FLOW,$(UNIT))
 
@@ -80,7 +92,7 @@ pnr: | syn-pdk
 PNR_PORT_MARGIN ?= 1.5
 PNR_PORTS_REPORT = $(PNR_BUILD)/$(UNIT)/reports/ihp-sg13g2/$(UNIT)/base/ports.txt
 
-pnr-ports: | syn-pdk
+pnr-ports: budgets | syn-pdk
 	$(PNR_CHECK)
 	@rm -f $(PNR_PORTS_REPORT)
 	cd $(PNR_BUILD)/$(UNIT) && \

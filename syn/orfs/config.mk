@@ -13,6 +13,7 @@ STN_FILES := $(call STN_LIST,rtl/top/stn_top.f)
 
 export VERILOG_FILES = $(addprefix $(STN_ROOT)/,$(STN_FILES))
 export SDC_FILE = $(STN_ROOT)/syn/orfs/constraint.sdc
+export STN_BUDGETS = $(STN_ROOT)/syn/orfs/budgets.tsv
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
