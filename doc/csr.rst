@@ -49,7 +49,7 @@ Host accesses
 A write executes in the cycle after both its address and its data have been
 accepted, and ``BVALID`` rises in the cycle after that. A read is issued in
 the cycle after its address handshake, unless a write is waiting, and
-``RVALID`` rises two cycles after the handshake. Each channel takes its next
+``RVALID`` rises three cycles after the handshake. Each channel takes its next
 address only after the response handshake.
 
 * Every register field sits in byte 0. Unstrobed bits keep their value, so a

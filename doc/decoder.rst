@@ -287,8 +287,8 @@ anything to the forward recursion. The backward recursion is unchanged.
 Decided bits
 ~~~~~~~~~~~~
 
-When stages ``k`` and ``k + 1`` of one segment are both decided, input
-``u_k`` is decided: ``u_k = D_{k+1}[2] ^ D_k[1] ^ D_k[0]``. Stage
+When stages ``k`` and ``k + 1`` of one segment are both decided (decided
+earlier or accepted in this half-iteration), input ``u_k`` is decided: ``u_k = D_{k+1}[2] ^ D_k[1] ^ D_k[0]``. Stage
 ``tW + W - 1`` never gives a decided bit, because stage ``(t + 1)W`` is never
 decided.
 

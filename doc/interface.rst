@@ -123,7 +123,9 @@ the fields. An access to an address not listed, a write to a read-only
 register, and every write refused by a rule below is answered with SLVERR and
 changes nothing. A refused read returns zero.
 
-A write takes effect in the cycle after the later of its AW and W handshakes.
+A write takes effect in the cycle after the later of its AW and W handshakes,
+and is seen from the cycle after that, so ``o_irq`` follows an
+``IRQ_ENABLE`` write three cycles after the later handshake.
 The rules below judge it against the state before that cycle's own updates,
 so a ``CQ_CI`` write in the cycle that a job is posted cannot pass that job,
 and a ``PERM`` write in the cycle that busy ends is refused.
@@ -567,7 +569,8 @@ Where requests meet
   first. A write is pending once both its AW and its W have been presented.
   Each channel serves one access at a time.
 * A completion word read below ``CQ_PI`` is final. A read at or beyond
-  ``CQ_PI`` returns whatever the slot holds and may change.
+  ``CQ_PI`` returns whatever the slot holds, RESULT bits 14 and 15 included,
+  and may change.
 * The soft buffer is read and written in walk order, bytes ``k0`` to
   ``Ncb - 1`` first and then bytes 0 to ``k0 - 1``. The first walk reads SB_IN
   in a HARQ job and no soft buffer in a first transmission. With SB_WRITE,

@@ -121,7 +121,7 @@ takes 7 to 15 minutes, depending on the load of the machine).
 
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
-| K = 6,144, six iterations, stopping off, first LLR fetch to completion, back-to-back first transmissions and HARQ retransmissions (E = 18,444, no CRC) | 22,645 to 23,580 and 22,620 to 24,432 cycles | at most 26,000 | `make latency` |
+| K = 6,144, six iterations, stopping off, first LLR fetch to completion, back-to-back first transmissions and HARQ retransmissions (E = 18,444, no CRC) | 22,645 to 23,580 and 22,620 to 24,432 cycles; 15 Mbit/s at K = 6,144; shorter blocks decode at a lower rate, because a half-iteration takes W + 49 cycles at any K; the target is met at rate 1/3 (E = 18,444); a larger E lengthens the load | at most 26,000 | `make latency` |
 | the same with a 24-bit CRC, from the ports, read and write latency of 8 to 112 cycles | 23,422 to 25,903 cycles | at most 26,000 | `make test-top` (`perf_latency`, `perf_latency_edge`) |
 | fixed-point log-MAP against floating-point log-MAP at 10% FER, K = 6,144, rate 1/3, six iterations, early state decision off and at T = 80, S = 4 | 0.172 and 0.172 dB | at most 0.2 dB | `make accuracy` |
 | mean full iterations at the 1% FER point: CRC stop, CRC stop and sign count, sign count of 3 alone, no stop | block 5.74, 5.74, 7.99, 6.00; model 5.86, 5.86, 8.00, 6 | at most 3 | `make energy`, `make esd-study` |
