@@ -4,6 +4,8 @@ BUILD ?= build
 
 SYN_BUILD := $(BUILD)/syn
 PNR_BUILD := $(BUILD)/pnr
+# The layout units
+PNR_UNITS := stn_siso stn_llrmem stn_dma stn_stop stn_csr stn_ratedm stn_sched stn_qpp stn_enc
 SYN_SCRIPTS := syn/synth.tcl
 
 SYN_SOURCES_stn_top := -f rtl/top/stn_top.f
@@ -13,7 +15,7 @@ SYN_LIST = $(shell awk '$$1 == "-f" { while ((getline line < $$2) > 0) print lin
 SYN_RTL_stn_top := $(call SYN_LIST,rtl/top/stn_top.f)
 SYN_RTL_stn_siso := rtl/pkg/stn_pkg.sv $(call SYN_LIST,rtl/prim/prim.f rtl/esd/esd.f rtl/siso/siso.f)
 
-.PHONY: synth timing-siso timing pnr pnr-ports syn-pdk budgets
+.PHONY: synth timing-siso timing pnr pnr-ports syn-pdk budgets budget-table
 
 syn-pdk:
 	@test -n "$(PDK_ROOT)" && test -d "$(PDK_ROOT)/ihp-sg13g2" || \
@@ -25,11 +27,32 @@ syn-pdk:
 BUDGET_BUILD := $(BUILD)/budgets
 BUDGET_TABLE := syn/orfs/budgets.tsv
 
+# Each run has its own folder, so layouts started together do not share one
 budgets: | syn-pdk
-	@mkdir -p $(BUDGET_BUILD)
+	@out=$$(mkdir -p $(BUDGET_BUILD) && mktemp -d $(BUDGET_BUILD)/check.XXXXXX) && \
+	BUDGET_JSON=$$out/stn_top.json $(YOSYS) -q -l $$out/yosys.log -c syn/budgets.tcl && \
+	$(PYTHON) syn/budgets.py $$out/stn_top.json $(BUDGET_TABLE) && \
+	BUDGET_OUT=$$out STN_BUDGETS=$(BUDGET_TABLE) $(STA) -no_splash -exit syn/budgets_gate.tcl && \
+	rm -rf $$out
+
+# The unit port rows of the table, from the port paths of every unit after
+# the flow's synthesis. make pnr-ports or make pnr in the same folders
+# continues from that synthesis.
+BUDGET_DELAYS := $(addprefix $(BUDGET_BUILD)/delays_,$(addsuffix .txt,$(PNR_UNITS)))
+
+$(BUDGET_BUILD)/delays_%.txt: | syn-pdk
+	@mkdir -p $(BUDGET_BUILD) $(PNR_BUILD)/$*
+	@$(call PNR_TABLE_FRESH,$*)
+	cd $(PNR_BUILD)/$* && \
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$* synth > synth.log 2>&1 && \
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$* \
+	  run RUN_SCRIPT=$(abspath syn/orfs/port_delays.tcl) RUN_LOG_NAME_STEM=port_delays \
+	  STN_DELAYS=$(abspath $@) > port_delays.log 2>&1 || { tail -20 $(PNR_BUILD)/$*/port_delays.log; exit 1; }
+
+budget-table: $(BUDGET_DELAYS)
 	@BUDGET_JSON=$(BUDGET_BUILD)/stn_top.json $(YOSYS) -q -l $(BUDGET_BUILD)/yosys.log -c syn/budgets.tcl
-	@$(PYTHON) syn/budgets.py $(BUDGET_BUILD)/stn_top.json $(BUDGET_TABLE)
-	@BUDGET_OUT=$(BUDGET_BUILD) STN_BUDGETS=$(BUDGET_TABLE) $(STA) -no_splash -exit syn/budgets_gate.tcl
+	@cd syn && $(PYTHON) budget_table.py $(abspath $(BUDGET_BUILD))/stn_top.json orfs/budgets.tsv $(abspath $(BUDGET_BUILD))
+	@$(MAKE) --no-print-directory budgets
 
 # SYNTHESIS
 SYN_RUN = @mkdir -p $(SYN_BUILD); \
@@ -65,7 +88,14 @@ timing: $(SYN_BUILD)/stn_top.v
 # The flow runs in its own work folder, and every output stays there. The
 # corner report reads the routed design back with its parasitics, and
 # pnr_report.py turns it and the flow's own reports into one table row.
-PNR_FLOW = cd $(PNR_BUILD)/$(1) && date > pnr_time.txt && \
+# The flow reads the budget table once, when it writes 1_synth.sdc, and does
+# not know the table as a source, so a newer table sends it back there.
+PNR_RESULTS = $(PNR_BUILD)/$(1)/results/ihp-sg13g2/$(1)/base
+PNR_TABLE_FRESH = results=$(call PNR_RESULTS,$(1)); \
+	if [ -f $$results/1_synth.sdc ] && [ $(BUDGET_TABLE) -nt $$results/1_synth.sdc ]; then \
+	  rm -f $$results/1_synth.odb $$results/1_synth.sdc; fi
+
+PNR_FLOW = $(PNR_TABLE_FRESH) && cd $(PNR_BUILD)/$(1) && date > pnr_time.txt && \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$(1) && \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$(1) \
 	  run RUN_SCRIPT=$(abspath syn/orfs/corners.tcl) > corners.log 2>&1 && \
@@ -73,7 +103,6 @@ PNR_FLOW = cd $(PNR_BUILD)/$(1) && date > pnr_time.txt && \
 	{ $(PYTHON) $(abspath syn/pnr_report.py) . $(1) > pnr_row.txt; status=$$?; cat pnr_row.txt; exit $$status; }
 
 # One unit a run, chosen by UNIT
-PNR_UNITS := stn_siso stn_llrmem stn_dma stn_stop stn_csr stn_ratedm stn_sched stn_qpp stn_enc
 UNIT ?= stn_siso
 
 PNR_CHECK = @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-flow-scripts/flow"; exit 1; }; \
@@ -95,6 +124,7 @@ PNR_PORTS_REPORT = $(PNR_BUILD)/$(UNIT)/reports/ihp-sg13g2/$(UNIT)/base/ports.tx
 pnr-ports: budgets | syn-pdk
 	$(PNR_CHECK)
 	@rm -f $(PNR_PORTS_REPORT)
+	@$(call PNR_TABLE_FRESH,$(UNIT))
 	cd $(PNR_BUILD)/$(UNIT) && \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$(UNIT) synth && \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$(UNIT) \

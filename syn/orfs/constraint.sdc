@@ -24,18 +24,32 @@ proc stn_read_budgets {path} {
   return [list $constants $rows $gated]
 }
 
-proc stn_budget {rows kind design port} {
+# A row may name a bit range, port[low:high]
+proc stn_budget {rows kind design port index} {
   set value ""
   foreach row $rows {
     lassign $row row_kind design_glob port_glob fraction
+    if {[regexp {^(.+)\[([0-9]+):([0-9]+)\]$} $port_glob -> port_glob low high]} {
+      if {$index < $low || $index > $high} {
+        continue
+      }
+    }
     if {$row_kind eq $kind && [string match $design_glob $design] && [string match $port_glob $port]} {
       set value $fraction
     }
   }
   if {$value eq ""} {
-    error "no $kind budget for $design $port"
+    error "no $kind budget for $design $port\[$index\]"
   }
   return $value
+}
+
+proc stn_port_bit {port} {
+  set name [get_name $port]
+  if {[regexp {^(.+)\[([0-9]+)\]$} $name -> bus index]} {
+    return [list $bus $index]
+  }
+  return [list $name 0]
 }
 
 lassign [stn_read_budgets $::env(STN_BUDGETS)] budget_constants budget_rows gated_units
@@ -50,17 +64,17 @@ if {$design in $gated_units} {
 
 set inputs [all_inputs -no_clocks]
 foreach port $inputs {
-  set name [regsub {\[[0-9]+\]$} [get_name $port] ""]
-  set late [stn_budget $budget_rows max $design $name]
-  set early [stn_budget $budget_rows min $design $name]
+  lassign [stn_port_bit $port] name index
+  set late [stn_budget $budget_rows max $design $name $index]
+  set early [stn_budget $budget_rows min $design $name $index]
   set_input_delay -max [expr {($late - $gate_min) * $clk_period}] -clock clk $port
   set_input_delay -min [expr {($early - $gate_max) * $clk_period}] -clock clk $port
 }
 foreach port [all_outputs] {
-  set name [regsub {\[[0-9]+\]$} [get_name $port] ""]
-  set late [stn_budget $budget_rows max $design $name]
+  lassign [stn_port_bit $port] name index
+  set late [stn_budget $budget_rows max $design $name $index]
   if {$design eq "stn_top"} {
-    set early [stn_budget $budget_rows min $design $name]
+    set early [stn_budget $budget_rows min $design $name $index]
   } else {
     set early $hold
   }
