@@ -38,11 +38,11 @@ all: lint test elab coverage formal mutants
 help:
 	@echo "lint      Verilator -Wall and slang on every shipped file list, Verible format of every RTL file"
 	@echo "test      unit and top-level tests ($(TESTS))"
-	@echo "elab      Yosys read_slang of the whole design with structural checks"
+	@echo "elab      Yosys read_slang of the whole design with structural checks, and the port budgets (budgets)"
 	@echo "coverage  line and branch coverage of the RTL and the test plan's cover points"
 	@echo "formal    SymbiYosys proofs at small sizes"
 	@echo "mutants   every row of the mutant table against its test (dv/mutants/mutants.tsv)"
-	@echo "outside CI: latency latency-enc accuracy energy esd-study esd-loss iter-study fer-model formal-dma-streams synth timing timing-siso pnr-ports pnr (UNIT=<unit>) gls"
+	@echo "outside CI: latency latency-enc accuracy energy esd-study esd-loss iter-study fer-model formal-dma-streams synth timing timing-siso budget-table pnr-ports pnr (UNIT=<unit>) gls"
 
 # LINT
 # unit:top pairs; every unit list is linted with the package and the wrappers

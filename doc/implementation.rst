@@ -4,9 +4,10 @@ Implementation
 The block is built for IHP SG13G2 with the open tools only: Yosys with its
 ``read_slang`` front end for synthesis, OpenSTA for timing before layout and
 OpenROAD-flow-scripts (ORFS) with its ``ihp-sg13g2`` platform for layout. The
-scripts are in ``syn/`` and the make targets in ``syn/syn.mk``. None of them
-runs in CI. Every output goes to ``build/syn``, ``build/pnr`` or ``build/gls``
-and is never committed.
+scripts are in ``syn/`` and the make targets in ``syn/syn.mk``. Of them only
+``make budgets`` runs in CI, inside ``make elab``. Every output goes to
+``build/syn``, ``build/budgets``, ``build/pnr`` or ``build/gls`` and is never
+committed.
 
 The tools are found through the environment:
 
@@ -33,6 +34,12 @@ Targets
    * - ``make timing-siso``
      - synthesis of ``stn_siso`` alone, then the same timing script
      - ``build/syn/timing_stn_siso.txt``, ``area_stn_siso.txt``
+   * - ``make budgets``
+     - ``syn/budgets.tcl`` in Yosys, ``syn/budgets.py``, ``syn/budgets_gate.tcl`` in OpenSTA
+     - ``build/budgets``, a line per failing pair of ports
+   * - ``make budget-table``
+     - the ORFS synthesis of every unit, ``syn/orfs/port_delays.tcl``, ``syn/budget_table.py``
+     - the unit port rows of ``syn/orfs/budgets.tsv``
    * - ``make pnr-ports UNIT=<unit>``
      - the ORFS synthesis of one unit, then ``syn/orfs/ports.tcl``
      - ``ports.txt`` in the reports folder of ``build/pnr/<unit>``
@@ -82,36 +89,82 @@ Constraints
 -----------
 
 ``syn/orfs/constraint.sdc`` is the one constraint file of OpenSTA and of
-every layout unit. It has no timing exception.
+every layout unit. It sets the 15.625 ns clock on ``i_clk``, drives every
+input with ``sg13g2_buf_4``, loads every output with 10 fF and has no timing
+exception. The port delays come from the budget table
+``syn/orfs/budgets.tsv``, in fractions of the period:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 25 35
+   :widths: 34 22 44
 
-   * - Constraint
-     - Value
+   * - Ports
+     - Budget
      - Note
-   * - clock ``i_clk``
-     - 15.625 ns
-     - 64 MHz
-   * - input delay, maximum
-     - 4.688 ns
-     - 30% of the period
-   * - input delay, minimum
-     - 0.781 ns
-     - 5%, a fast clock-to-output
-   * - output delay, maximum
-     - 4.688 ns
-     - 30%
-   * - output delay, minimum
-     - -0.313 ns
-     - 2% hold margin at the receiver
-   * - input driver
-     - ``sg13g2_buf_4``
-     -
-   * - output load
-     - 10 fF
-     -
+   * - block inputs (``stn_top``, and the unit ports wired to them, ``i_rst_n`` among them)
+     - settle by 0.30, change from 0.05
+     - input delay 4.688 ns and 0.781 ns
+   * - block outputs
+     - settle by 0.70, held for 0.02
+     - output delay 4.688 ns and -0.313 ns
+   * - unit outputs between units
+     - settle by the row of the port, held for 0.02
+     - output delay ``(1 - row)`` of the period, minimum -0.313 ns
+   * - unit inputs between units
+     - settle by the row of the port, change from 0.02
+     - input delay ``row`` of the period, minimum 0.313 ns
+   * - ``i_acc`` of ``stn_sched``
+     - change from 0.00
+     - the engine strobes pass a top-level flop and AND gate
+
+Every budget is a time after the clock edge at the unit clock pins, which the
+top-level clock tree must reach together. ``stn_siso``, ``stn_ratedm`` and
+``stn_enc`` sit behind ``sg13g2_lgcp_1`` clock gates in ``stn_top``, so their
+edge comes later by the insertion delay of the gate, which the table bounds
+by 0.00 and 0.06 of the period (``gate_min``, ``gate_max``). Their port delays
+are moved to their own clock pin. An input's maximum delay drops by
+``gate_min`` and its minimum by ``gate_max``, and an output's maximum delay
+grows by ``gate_max`` and its minimum by ``gate_min``.
+
+``make budgets`` checks the table against the top level. Yosys reads
+``stn_top`` with the nine layout units as black boxes and maps the rest to
+generic gates (``syn/budgets.tcl``), and ``syn/budgets.py`` follows every bit
+from a unit output, a block input or a top-level flop through the top-level
+gates to each unit input, block output, flop or clock-gate enable it reaches.
+It fails when a value arrives later than its receiver's row, counting 0.05
+of the period for each top-level gate and for the clock-to-output of a
+top-level flop, or when a driver holds its value for less time than its
+receiver assumes. It also fails when the gated units are not the ones the
+table names. ``syn/budgets_gate.tcl`` times the clock gate in OpenSTA with
+0.1 pF on its output and a 0.5 ns clock slew, and fails when its delay leaves
+the table's bounds (0.705 ns at the slow corner and 0.283 ns at the fast
+one, against 0.938 ns). The check runs in ``make elab``, so in CI, and before
+every ``make pnr`` and ``make pnr-ports``.
+
+A path through a unit, from an input to an output without a register, is
+signed off by that unit against its two rows, so the rows of a chain of
+such paths add up to one period across all the units it crosses. The
+longest chains run from the decode faults of ``stn_qpp`` and ``stn_llrmem``
+through ``stn_sched`` to the sign-stability verdict of ``stn_stop`` and back
+through ``stn_sched`` to the buffer allocation of ``stn_stop``, and from the
+reset through the ready outputs of ``stn_dma`` and ``stn_sched`` to the
+decoded-bit stream of ``stn_stop``.
+
+The rows of the unit ports between units are written by ``make
+budget-table``. It runs the flow's synthesis of every unit and
+``syn/orfs/port_delays.tcl``, which records the delay of every path from a
+register to an output, from an input to each output it reaches and from an
+input to its slowest register, at the slow corner with an ideal clock. Then
+``syn/budget_table.py`` finds for each port the earliest time its drivers and
+the paths inside its unit allow and the latest time its receivers allow,
+keeping 1.8 ns of slack on every port path (``port_margin_ns``) and 0.02 of
+the period for the top-level wiring of every net (``hop``), and gives the
+port the middle of that window. A bus whose bits come from several units
+(``i_acc`` of ``stn_sched``) gets a row per source. The table must be
+written again after an RTL change that moves a port path, and ``make
+pnr-ports`` shows when it has to be, because it asks for 1.5 ns on every port
+path. A table newer than a unit's ``1_synth.sdc`` sends the flow back to that
+step, since the flow reads the table there only.
 
 Timing before layout
 --------------------
@@ -176,8 +229,8 @@ One ``syn/orfs/config.mk`` and one ``syn/orfs/constraint.sdc`` serve every
 unit, with a few settings for named units below. Every unit reads the whole
 file list of ``stn_top``, and slang elaborates only the hierarchy below
 ``STN_TOP``, which the make target sets to ``UNIT``. The ports of a unit get
-the constraints of the block ports, 30% of the period on each side. The
-settings that matter are:
+the delays of the budget table (section "Constraints"). The settings that
+matter are:
 
 * ``SYNTH_HDL_FRONTEND = slang`` and ``SYNTH_ARGS = -noabc``,
 * ``CORNERS = slow fast``, so setup is repaired and reported at 1.08 V, 125 C
@@ -371,8 +424,9 @@ Layout results
 --------------
 
 The first table gives the worst setup slack in ns of each kind of port path,
-from ``make pnr-ports UNIT=<unit>`` on the current RTL, at the slow corner
-with an ideal clock. Every unit was checked before its layout started.
+from ``make pnr-ports UNIT=<unit>`` on the current RTL with the current budget
+table, at the slow corner with an ideal clock. Every unit was checked before
+its layout started.
 
 .. list-table::
    :header-rows: 1
@@ -384,49 +438,49 @@ with an ideal clock. Every unit was checked before its layout started.
      - Input to output
      - Paths under 1.5 ns
    * - ``stn_siso``
-     - 8.267
-     - 9.974
+     - 4.685
+     - 4.025
      - none
      - 0
    * - ``stn_llrmem``
-     - 8.686
-     - 9.632
-     - 4.930
+     - 3.231
+     - 2.228
+     - 1.788
      - 0
    * - ``stn_dma``
-     - 6.938
-     - 8.761
-     - 3.274
+     - 2.805
+     - 4.809
+     - 2.292
      - 0
    * - ``stn_stop``
-     - 6.383
-     - 7.854
-     - 4.662
+     - 1.989
+     - 5.470
+     - 1.794
      - 0
    * - ``stn_csr``
-     - 7.866
-     - 10.228
-     - 5.126
+     - 4.267
+     - 6.562
+     - 4.339
      - 0
    * - ``stn_ratedm``
-     - 5.875
-     - 5.862
-     - 4.313
+     - 2.781
+     - 3.498
+     - 2.651
      - 0
    * - ``stn_sched``
-     - 5.840
-     - 7.286
-     - 4.771
+     - 2.061
+     - 3.608
+     - 1.794
      - 0
    * - ``stn_qpp``
-     - 5.424
-     - 10.640
+     - 2.934
+     - 2.212
      - none
      - 0
    * - ``stn_enc``
-     - 8.929
-     - 6.481
-     - 5.361
+     - 4.004
+     - 3.515
+     - 2.950
      - 0
 
 Each row below is the output of ``syn/pnr_report.py`` at the end of ``make
