@@ -46,6 +46,9 @@ Targets
    * - ``make pnr UNIT=<unit>``
      - ORFS on one unit with its macros, then ``syn/pnr_report.py``
      - ``build/pnr/<unit>``, ``pnr_row.txt`` in it
+   * - ``make pnr-signoff UNIT=<unit>``
+     - the corner report and ``syn/pnr_report.py`` on the routed unit
+     - ``pnr_row.txt`` in ``build/pnr/<unit>``
    * - ``make gls``
      - ``make gls-reset`` and ``make gls-test`` on the ``stn_top`` netlist
      - ``build/gls/gls_reset.log``, ``gls_test.log``, ``times.txt``
@@ -91,8 +94,9 @@ Constraints
 ``syn/orfs/constraint.sdc`` is the one constraint file of OpenSTA and of
 every layout unit. It sets the 15.625 ns clock on ``i_clk``, drives every
 input with ``sg13g2_buf_4``, loads every output with 10 fF and has no timing
-exception. The port delays come from the budget table
-``syn/orfs/budgets.tsv``, in fractions of the period:
+exception. ``syn/orfs/port_budgets.tcl`` sets the port delays from the budget
+table ``syn/orfs/budgets.tsv``, in fractions of the period after the clock
+edge at the unit clock pins:
 
 .. list-table::
    :header-rows: 1
@@ -100,55 +104,73 @@ exception. The port delays come from the budget table
 
    * - Ports
      - Budget
-     - Note
-   * - block inputs (``stn_top``, and the unit ports wired to them, ``i_rst_n`` among them)
+     - Port delays
+   * - block inputs of ``stn_top``
      - settle by 0.30, change from 0.05
-     - input delay 4.688 ns and 0.781 ns
-   * - block outputs
+     - 4.688 ns and 0.781 ns
+   * - block outputs of ``stn_top``
      - settle by 0.70, held for 0.02
-     - output delay 4.688 ns and -0.313 ns
-   * - unit outputs between units
-     - settle by the row of the port, held for 0.02
-     - output delay ``(1 - row)`` of the period, minimum -0.313 ns
-   * - unit inputs between units
+     - 4.688 ns and -0.313 ns
+   * - unit inputs wired to block inputs (``i_rst_n`` among them)
+     - settle by 0.33, change from 0.02
+     - 5.156 ns and 0.313 ns
+   * - unit outputs wired to block outputs
+     - settle by 0.67, held for 0.04
+     - 5.156 ns and -0.625 ns
+   * - other unit outputs
+     - settle by the row of the port, held for 0.04
+     - ``1 - row`` of the period and -0.625 ns
+   * - other unit inputs
      - settle by the row of the port, change from 0.02
-     - input delay ``row`` of the period, minimum 0.313 ns
-   * - ``i_acc`` of ``stn_sched``
-     - change from 0.00
-     - the engine strobes pass a top-level flop and AND gate
+     - ``row`` of the period and 0.313 ns
+   * - the engine strobes of ``i_acc`` of ``stn_sched``
+     - change from -0.02
+     - they pass a top-level flop and AND gate
 
-Every budget is a time after the clock edge at the unit clock pins, which the
-top-level clock tree must reach together. ``stn_siso``, ``stn_ratedm`` and
-``stn_enc`` sit behind ``sg13g2_lgcp_1`` clock gates in ``stn_top``, so their
-edge comes later by the insertion delay of the gate, which the table bounds
-by 0.00 and 0.06 of the period (``gate_min``, ``gate_max``). Their port delays
-are moved to their own clock pin. An input's maximum delay drops by
-``gate_min`` and its minimum by ``gate_max``, and an output's maximum delay
-grows by ``gate_max`` and its minimum by ``gate_min``.
+The top-level clock tree must reach every unit clock pin and clock-gate input
+within 0.02 of the period (``skew``), which every hold budget leaves free, and
+every net leaves 0.03 (``hop``) of its setup to the top-level wiring and that
+skew. ``stn_siso``, ``stn_ratedm`` and ``stn_enc`` sit behind
+``sg13g2_lgcp_1`` clock gates in ``stn_top``, so their edge comes later by the
+insertion delay of the gate, which the table bounds by 0.00 and 0.06 of the
+period (``gate_min``, ``gate_max``). Their port delays are moved to their own
+clock pin. An input's maximum delay drops by ``gate_min`` and its minimum by
+``gate_max``, and an output's maximum delay grows by ``gate_max`` and its
+minimum by ``gate_min``. One value serves both corners, so the hold of these
+units is repaired against the slow corner's gate delay at the fast corner as
+well.
 
-``make budgets`` checks the table against the top level. Yosys reads
-``stn_top`` with the nine layout units as black boxes and maps the rest to
-generic gates (``syn/budgets.tcl``), and ``syn/budgets.py`` follows every bit
-from a unit output, a block input or a top-level flop through the top-level
-gates to each unit input, block output, flop or clock-gate enable it reaches.
-It fails when a value arrives later than its receiver's row, counting 0.05
-of the period for each top-level gate and for the clock-to-output of a
-top-level flop, or when a driver holds its value for less time than its
-receiver assumes. It also fails when the gated units are not the ones the
-table names. ``syn/budgets_gate.tcl`` times the clock gate in OpenSTA with
-0.1 pF on its output and a 0.5 ns clock slew, and fails when its delay leaves
-the table's bounds (0.705 ns at the slow corner and 0.283 ns at the fast
-one, against 0.938 ns). The check runs in ``make elab``, so in CI, and before
-every ``make pnr`` and ``make pnr-ports``.
+``make budgets`` checks the table against the design:
 
-A path through a unit, from an input to an output without a register, is
-signed off by that unit against its two rows, so the rows of a chain of
-such paths add up to one period across all the units it crosses. The
-longest chains run from the decode faults of ``stn_qpp`` and ``stn_llrmem``
-through ``stn_sched`` to the sign-stability verdict of ``stn_stop`` and back
-through ``stn_sched`` to the buffer allocation of ``stn_stop``, and from the
-reset through the ready outputs of ``stn_dma`` and ``stn_sched`` to the
-decoded-bit stream of ``stn_stop``.
+* Yosys reads ``stn_top`` with the nine layout units as black boxes and maps
+  the rest to generic gates (``syn/budgets.tcl``). ``syn/budgets.py`` follows
+  every bit from a unit output, a block input or a top-level flop through the
+  top-level gates to each unit input, block output, flop or clock-gate enable
+  it reaches. It fails when a value arrives later than its receiver's row
+  less ``hop``, counting 0.05 of the period for each top-level gate and for
+  the clock-to-output of a top-level flop, or when a driver holds its value
+  for less than its receiver assumes plus ``skew``.
+* It flattens each unit and finds every input bit that reaches an output bit
+  without a register, through an asynchronous RAM read among others, and
+  fails when the unit's two rows leave such a path less than 1.5 ns
+  (``through_min_ns``, after the gate shift of a gated unit). Each unit signs
+  off its own paths between its rows, so the rows of a chain of such paths
+  add up to one period across all the units it crosses.
+* It fails when a unit, clock gate or top-level flop is clocked by anything
+  but the block clock or, for a unit, a clock gate, and when the gated units
+  are not the ones the table names.
+* ``syn/budgets_gate.tcl`` times the clock gate in OpenSTA with 0.1 pF on its
+  output and a 0.5 ns clock slew, and fails when its delay leaves the table's
+  bounds (0.705 ns at the slow corner and 0.283 ns at the fast one, against
+  0.938 ns).
+
+The check runs in ``make elab``, so in CI, and before every ``make pnr``,
+``make pnr-signoff`` and ``make pnr-ports``. The longest chains through units
+run from the decode faults of ``stn_qpp`` and ``stn_llrmem`` through
+``stn_sched`` to the sign-stability verdict of ``stn_stop`` and back through
+``stn_sched`` to the buffer allocation of ``stn_stop``, and from the reset
+through the ready outputs of ``stn_dma`` and ``stn_sched`` to the decoded-bit
+stream of ``stn_stop``.
 
 The rows of the unit ports between units are written by ``make
 budget-table``. It runs the flow's synthesis of every unit and
@@ -156,15 +178,18 @@ budget-table``. It runs the flow's synthesis of every unit and
 register to an output, from an input to each output it reaches and from an
 input to its slowest register, at the slow corner with an ideal clock. Then
 ``syn/budget_table.py`` finds for each port the earliest time its drivers and
-the paths inside its unit allow and the latest time its receivers allow,
-keeping 1.8 ns of slack on every port path (``port_margin_ns``) and 0.02 of
-the period for the top-level wiring of every net (``hop``), and gives the
-port the middle of that window. A bus whose bits come from several units
-(``i_acc`` of ``stn_sched``) gets a row per source. The table must be
-written again after an RTL change that moves a port path, and ``make
-pnr-ports`` shows when it has to be, because it asks for 1.5 ns on every port
-path. A table newer than a unit's ``1_synth.sdc`` sends the flow back to that
-step, since the flow reads the table there only.
+the paths inside its unit allow and the latest time its receivers allow, with
+1.8 ns of slack on every port path (``port_margin_ns``, less up to 16 ps where
+the rows are rounded to 0.001 of the period) and ``hop`` on every net, and
+gives the port the middle of that window. A bus whose bits come from several
+units (``i_acc`` of ``stn_sched``) gets a row per source. The table must be
+written again after an RTL change that moves a port path, which ``make
+pnr-ports`` shows, because it asks for 1.5 ns on every port path. A table
+newer than a unit's ``1_synth.sdc`` sends the flow back to that step, since
+the flow reads the table there only. The corner report after routing applies
+the table as it is at that time, and ``make pnr-signoff UNIT=<unit>`` runs
+that report again on a routed unit, so a layout is always judged by the
+current table.
 
 Timing before layout
 --------------------
@@ -438,49 +463,49 @@ its layout started.
      - Input to output
      - Paths under 1.5 ns
    * - ``stn_siso``
-     - 4.685
-     - 4.025
+     - 4.529
+     - 3.947
      - none
      - 0
    * - ``stn_llrmem``
-     - 3.231
-     - 2.228
+     - 2.919
+     - 1.915
      - 1.788
      - 0
    * - ``stn_dma``
-     - 2.805
-     - 4.809
-     - 2.292
+     - 2.492
+     - 4.653
+     - 1.823
      - 0
    * - ``stn_stop``
-     - 1.989
-     - 5.470
+     - 1.677
+     - 5.314
      - 1.794
      - 0
    * - ``stn_csr``
-     - 4.267
-     - 6.562
-     - 4.339
+     - 3.954
+     - 6.484
+     - 4.027
      - 0
    * - ``stn_ratedm``
-     - 2.781
-     - 3.498
-     - 2.651
+     - 2.469
+     - 3.654
+     - 2.260
      - 0
    * - ``stn_sched``
-     - 2.061
-     - 3.608
+     - 1.592
+     - 3.374
      - 1.794
      - 0
    * - ``stn_qpp``
-     - 2.934
-     - 2.212
+     - 2.778
+     - 1.900
      - none
      - 0
    * - ``stn_enc``
-     - 4.004
-     - 3.515
-     - 2.950
+     - 3.691
+     - 3.437
+     - 3.107
      - 0
 
 Each row below is the output of ``syn/pnr_report.py`` at the end of ``make

@@ -8,7 +8,9 @@ import sys
 
 GATE_CELL = "sg13g2_lgcp_1"
 TOP = "stn_top"
-CONSTANTS = ("hold", "gate_max", "gate_min", "glue_max", "glue_setup")
+CONSTANTS = ("hold", "skew", "hop", "gate_max", "gate_min", "glue_max", "glue_setup", "through_min_ns")
+PERIOD = 15.625
+SEQUENTIAL = ("DFF", "DLATCH", "RM_IHPSG13_")
 
 
 def fail(message):
@@ -153,9 +155,94 @@ class Netlist:
         return f"{self.cells[name]['type']}.{port}"
 
 
+def through_paths(path, unit):
+    """Input bit to output bit pairs of a flattened unit with no register between them."""
+    module = json.load(open(path))["modules"].get(unit)
+    if module is None:
+        fail(f"{path} holds no module {unit}")
+    input_bits = {}
+    for port, value in module["ports"].items():
+        if value["direction"] == "input" and port != "i_clk":
+            for index, bit in enumerate(value["bits"]):
+                if isinstance(bit, int):
+                    input_bits[bit] = (port, index)
+
+    fanin = collections.defaultdict(set)
+    for cell in module["cells"].values():
+        kind, connections = cell["type"], cell["connections"]
+        if kind == "$mem_v2":
+            # An asynchronous read port passes its address to its data
+            params = cell["parameters"]
+            abits, width = int(params["ABITS"], 2), int(params["WIDTH"], 2)
+            clocked = params["RD_CLK_ENABLE"][::-1]
+            for port in range(int(params["RD_PORTS"], 2)):
+                if clocked[port] == "1":
+                    continue
+                address = connections["RD_ADDR"][port * abits:(port + 1) * abits]
+                for bit in connections["RD_DATA"][port * width:(port + 1) * width]:
+                    fanin[bit].update(address)
+            continue
+        if any(mark in kind for mark in SEQUENTIAL) or not kind.startswith("$_"):
+            continue
+        directions = cell["port_directions"]
+        sources = [bit for port, bits in connections.items() if directions[port] == "input" for bit in bits]
+        for port, bits in connections.items():
+            if directions[port] == "output":
+                for bit in bits:
+                    fanin[bit].update(sources)
+
+    cones = {}
+
+    def cone(bit):
+        # Depth first without recursion, because a cone can be thousands of cells deep
+        stack = [(bit, False)]
+        while stack:
+            node, expanded = stack.pop()
+            if node in cones:
+                continue
+            sources = [source for source in fanin.get(node, ()) if isinstance(source, int)]
+            if not expanded:
+                stack.append((node, True))
+                stack.extend((source, False) for source in sources if source not in cones)
+                continue
+            result = {input_bits[node]} if node in input_bits else set()
+            for source in sources:
+                result |= cones.get(source, frozenset())
+            cones[node] = frozenset(result)
+        return cones[bit]
+
+    pairs = set()
+    for port, value in module["ports"].items():
+        if value["direction"] != "output":
+            continue
+        for index, bit in enumerate(value["bits"]):
+            if isinstance(bit, int):
+                for source in cone(bit):
+                    pairs.add(source + (port, index))
+    return pairs
+
+
+def check_clocks(netlist):
+    # Every unit, gate and flop takes the block clock, a unit maybe through a gate
+    problems = []
+    clock = {bit for bit, (name, port, _) in netlist.drivers.items() if name == TOP and port == "i_clk"}
+    for name, cell in netlist.cells.items():
+        kind = netlist.kind(name)
+        pins = {"unit": "i_clk", "gate": "CLK", "flop": "C"}.get(kind)
+        if pins is None:
+            continue
+        for bit in cell["connections"][pins]:
+            source = netlist.drivers.get(bit)
+            direct = bit in clock
+            gated = source is not None and netlist.kind(source[0]) == "gate" and kind == "unit"
+            if not (direct or gated):
+                problems.append(f"{netlist.label(name, pins)} is not on the block clock")
+    return problems
+
+
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: budgets.py NETLIST_JSON BUDGET_TABLE")
+    if len(sys.argv) != 4:
+        sys.exit("usage: budgets.py NETLIST_JSON BUDGET_TABLE UNIT_FOLDER")
     netlist = Netlist(sys.argv[1])
     table = Table(sys.argv[2])
     constants = table.constants
@@ -163,6 +250,7 @@ def main():
     gated = netlist.gated_units()
     if gated != table.gated:
         fail(f"gated units are {sorted(gated)}, the table names {sorted(table.gated)}")
+    clock_problems = check_clocks(netlist)
 
     # ARRIVALS
     # Every value is a fraction of the period after the clock edge at the
@@ -189,20 +277,36 @@ def main():
     for (name, port, index), (end_name, end_port, end_index), depth in netlist.paths():
         late, early = launch(name, port, index)
         required, assumed = capture(end_name, end_port, end_index)
-        arrival = late + depth * constants["glue_max"]
+        arrival = late + depth * constants["glue_max"] + constants["hop"]
         checked += 1
         key = (netlist.label(name, port), netlist.label(end_name, end_port))
         if arrival > required + 1e-9:
-            failures.setdefault(key + ("setup",), f"arrives at {arrival:.3f}, budget {required:.3f}")
-        if early < assumed - 1e-9:
-            failures.setdefault(key + ("hold",), f"holds {early:.3f}, receiver assumes {assumed:.3f}")
+            failures.setdefault(key + ("setup",), f"arrives at {arrival:.3f} with the wiring, budget {required:.3f}")
+        if early < assumed + constants["skew"] - 1e-9:
+            failures.setdefault(key + ("hold",), f"holds {early:.3f}, receiver assumes {assumed:.3f} and the skew")
     if checked == 0:
         fail("no net between units was checked")
 
-    print(f"budgets: {checked} net bits checked, gated units {' '.join(sorted(gated))}, "
+    # PATHS THROUGH UNITS
+    # Each gets the time between its two rows, which its unit signs off
+    folder = sys.argv[3]
+    through_checked = 0
+    for unit in sorted({netlist.unit(name) for name in netlist.cells if netlist.kind(name) == "unit"}):
+        shift = constants["gate_max"] if unit in gated else 0.0
+        for in_port, in_index, out_port, out_index in sorted(through_paths(f"{folder}/{unit}.json", unit)):
+            window = (table.budget("max", unit, out_port, out_index) - table.budget("max", unit, in_port, in_index) - shift) * PERIOD
+            through_checked += 1
+            if window < constants["through_min_ns"] - 1e-6:
+                failures.setdefault((f"{unit}.{in_port}", f"{unit}.{out_port}", "through"),
+                                    f"{window:.3f} ns between the rows, at least {constants['through_min_ns']:.3f}")
+    for problem in clock_problems:
+        failures.setdefault((problem, "", "clock"), "")
+
+    print(f"budgets: {checked} net bits and {through_checked} paths through units checked, "
+          f"gated units {' '.join(sorted(gated))}, "
           f"gate insertion {constants['gate_min']:.3f} to {constants['gate_max']:.3f} of the period")
     for (start, end, check), text in failures.items():
-        print(f"  {check} {start} -> {end}: {text}")
+        print(f"  {check} {start}" + (f" -> {end}: {text}" if end else ""))
     if failures:
         fail(f"{len(failures)} port pairs over their budget, FAIL")
     print("budgets: every net meets its budget")

@@ -15,7 +15,7 @@ SYN_LIST = $(shell awk '$$1 == "-f" { while ((getline line < $$2) > 0) print lin
 SYN_RTL_stn_top := $(call SYN_LIST,rtl/top/stn_top.f)
 SYN_RTL_stn_siso := rtl/pkg/stn_pkg.sv $(call SYN_LIST,rtl/prim/prim.f rtl/esd/esd.f rtl/siso/siso.f)
 
-.PHONY: synth timing-siso timing pnr pnr-ports syn-pdk budgets budget-table
+.PHONY: synth timing-siso timing pnr pnr-signoff pnr-ports syn-pdk budgets budget-table
 
 syn-pdk:
 	@test -n "$(PDK_ROOT)" && test -d "$(PDK_ROOT)/ihp-sg13g2" || \
@@ -27,11 +27,17 @@ syn-pdk:
 BUDGET_BUILD := $(BUILD)/budgets
 BUDGET_TABLE := syn/orfs/budgets.tsv
 
-# Each run has its own folder, so layouts started together do not share one
+# Each run has its own folder, so layouts started together do not share one.
+# The units are flattened in parallel for their paths from inputs to outputs.
 budgets: | syn-pdk
 	@out=$$(mkdir -p $(BUDGET_BUILD) && mktemp -d $(BUDGET_BUILD)/check.XXXXXX) && \
+	pids= && for unit in $(PNR_UNITS); do \
+	  BUDGET_UNIT=$$unit BUDGET_JSON=$$out/$$unit.json $(YOSYS) -q -l $$out/$$unit.log -c syn/budgets.tcl & \
+	  pids="$$pids $$!"; \
+	done && \
 	BUDGET_JSON=$$out/stn_top.json $(YOSYS) -q -l $$out/yosys.log -c syn/budgets.tcl && \
-	$(PYTHON) syn/budgets.py $$out/stn_top.json $(BUDGET_TABLE) && \
+	for pid in $$pids; do wait $$pid || { echo "budgets: a unit did not elaborate, see $$out"; exit 1; }; done && \
+	$(PYTHON) syn/budgets.py $$out/stn_top.json $(BUDGET_TABLE) $$out && \
 	BUDGET_OUT=$$out STN_BUDGETS=$(BUDGET_TABLE) $(STA) -no_splash -exit syn/budgets_gate.tcl && \
 	rm -rf $$out
 
@@ -97,9 +103,13 @@ PNR_TABLE_FRESH = results=$(call PNR_RESULTS,$(1)); \
 
 PNR_FLOW = $(PNR_TABLE_FRESH) && cd $(PNR_BUILD)/$(1) && date > pnr_time.txt && \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$(1) && \
+	date >> pnr_time.txt && \
+	$(call PNR_SIGNOFF,$(1))
+
+# The corner report always applies the budget table as it is now
+PNR_SIGNOFF = cd $(abspath $(PNR_BUILD))/$(1) && \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/orfs/config.mk) STN_TOP=$(1) \
 	  run RUN_SCRIPT=$(abspath syn/orfs/corners.tcl) > corners.log 2>&1 && \
-	date >> pnr_time.txt && \
 	{ $(PYTHON) $(abspath syn/pnr_report.py) . $(1) > pnr_row.txt; status=$$?; cat pnr_row.txt; exit $$status; }
 
 # One unit a run, chosen by UNIT
@@ -112,6 +122,12 @@ PNR_CHECK = @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point to OpenROAD-
 pnr: budgets | syn-pdk
 	$(PNR_CHECK)
 	$(call PNR_FLOW,$(UNIT))
+
+# Sign-off of a routed unit again, after a change of the budget table
+pnr-signoff: budgets | syn-pdk
+	$(PNR_CHECK)
+	@test -f $(call PNR_RESULTS,$(UNIT))/6_final.odb || { echo "no routed $(UNIT) in $(PNR_BUILD)/$(UNIT)"; exit 1; }
+	$(call PNR_SIGNOFF,$(UNIT))
 
 # PORT PATHS
 # The flow's own synthesis of the unit, timed with the constraint file before

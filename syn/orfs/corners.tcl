@@ -4,6 +4,9 @@ load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 stn_drop_macro_hold_uncertainty
 
+# Signed off against the budget table as it is now
+source [file join [file dirname $::env(SDC_FILE)] port_budgets.tcl]
+
 proc worst_slack {scene min_max} {
   set ends [find_timing_paths -path_delay $min_max -scenes $scene -sort_by_slack]
   if {[llength $ends] == 0} {

@@ -35,14 +35,11 @@ read burst is on ARVALID, as the interface note defines it, and resets its
 result status, buffer flag and sequencing fields. `stn_csr` is split into
 `stn_csr`, `stn_csr_desc` and `stn_csr_axil`, resets its read path and no
 longer compares halting jobs, because at most one job halts dispatch before
-`RESUME`. `stn_stop_reader` resets its position and job fields. All nine
-layout units passed `make pnr` in release 1.0, and of the changed units
-`stn_csr`, `stn_sched` and `stn_ratedm` pass on the current RTL, `stn_dma`
-fails on slew and capacitance at its macros, and `stn_stop` has no finished
-run (implementation note, section "Layouts after release 1.0"). The renamed read-port registers of
-`stn_llrmem` and `stn_qpp` were proved equivalent to their laid-out RTL. The
-block misses both energy targets (mean iterations and the saving of early
-state decision), and its other open points are the known issues below.
+`RESUME`. `stn_stop_reader` resets its position and job fields. The port
+budgets of the layout units now meet on every net between units, and the
+units are laid out again under them (section "Measured results"). The block
+misses both energy targets (mean iterations and the saving of early state
+decision), and its other open points are the known issues below.
 
 ## Features
 
@@ -90,7 +87,9 @@ make -j8 lint test elab coverage formal mutants
 - `test`: unit testbenches, the model self-test and the top-level regression
   against the bit-exact model.
 - `elab`: Yosys on the whole design, failing on any latch, combinational loop,
-  undriven or multiply driven net.
+  undriven or multiply driven net, and `make budgets`, failing on any net
+  between units, or path through a unit, that does not fit the port budgets
+  the units are laid out with (implementation note, section "Constraints").
 - `coverage`: 90% of lines and branches per unit and the required cover points
   (coverage note).
 - `formal`: `formal-qpp`, `formal-dma`, `formal-esd`, `formal-order`,
@@ -101,19 +100,21 @@ make -j8 lint test elab coverage formal mutants
 
 CI runs the same command through `.ci/run`. It installs make, g++, ccache and
 python3 with NumPy when they are missing, and fails when Verilator, slang,
-Yosys, SymbiYosys, eqy, Verible or one of the solvers yices, bitwuzla and
+Yosys, OpenSTA, SymbiYosys, eqy, Verible or one of the solvers yices, bitwuzla and
 boolector is missing. It needs no file in HOME. The checks need a full clone,
 because the mutant runner follows moved lines through the history, and
 `PDK_ROOT` must name the folder that holds `ihp-sg13g2`, because `make test`
-reads the SG13G2 SRAM models for the RAM wrapper test. Verilator's C++ objects
+reads the SG13G2 SRAM models for the RAM wrapper test and `make elab` times
+the SG13G2 clock-gate cell. Verilator's C++ objects
 are cached by ccache in `build/ccache`, and `make OBJCACHE=` builds without
 it. The last CI run is given in the test plan, section "CI run".
 
 Targets outside CI: `make latency`, `make latency-enc`, `make accuracy`,
 `make esd-study`, `make esd-loss`, `make iter-study`, `make energy`,
 `make fer-model`, `make formal-dma-streams`, `make synth`, `make timing`,
-`make timing-siso`, `make pnr-ports UNIT=<unit>`, `make pnr UNIT=<unit>` (one
-unit a run, implementation note, section "Layout") and
+`make timing-siso`, `make budget-table`, `make pnr-ports UNIT=<unit>`,
+`make pnr UNIT=<unit>` and `make pnr-signoff UNIT=<unit>` (one unit a run,
+implementation note, sections "Constraints" and "Layout") and
 `make gls` (the netlist tests, 35 to 70 minutes after `make synth`, which
 takes 7 to 15 minutes, depending on the load of the machine).
 
