@@ -176,11 +176,12 @@ The rows of the unit ports between units are written by ``make
 budget-table``. It runs the flow's synthesis of every unit and
 ``syn/orfs/port_delays.tcl``, which records the delay of every path from a
 register to an output, from an input to each output it reaches and from an
-input to its slowest register, at the slow corner with an ideal clock. Then
+input to its slowest register, with the setup time of the register, at the
+slow corner with an ideal clock. Then
 ``syn/budget_table.py`` finds for each port the earliest time its drivers and
 the paths inside its unit allow and the latest time its receivers allow, with
-1.8 ns of slack on every port path (``port_margin_ns``, less up to 16 ps where
-the rows are rounded to 0.001 of the period) and ``hop`` on every net, and
+1.7 ns of setup slack on every port path (``port_margin_ns``, less up to
+16 ps where the rows are rounded to 0.001 of the period) and ``hop`` on every net, and
 gives the port the middle of that window. A bus whose bits come from several
 units (``i_acc`` of ``stn_sched``) gets a row per source. The table must be
 written again after an RTL change that moves a port path, which ``make
@@ -463,49 +464,49 @@ its layout started.
      - Input to output
      - Paths under 1.5 ns
    * - ``stn_siso``
-     - 4.529
-     - 3.947
+     - 4.685
+     - 3.853
      - none
      - 0
    * - ``stn_llrmem``
-     - 2.919
-     - 1.915
-     - 1.788
+     - 3.012
+     - 1.962
+     - 1.692
      - 0
    * - ``stn_dma``
-     - 2.492
-     - 4.653
-     - 1.823
+     - 2.617
+     - 4.606
+     - 1.807
      - 0
    * - ``stn_stop``
-     - 1.677
-     - 5.314
-     - 1.794
+     - 1.927
+     - 5.267
+     - 1.701
      - 0
    * - ``stn_csr``
-     - 3.954
-     - 6.484
-     - 4.027
+     - 4.063
+     - 6.374
+     - 3.917
      - 0
    * - ``stn_ratedm``
-     - 2.469
-     - 3.654
-     - 2.260
+     - 2.563
+     - 3.545
+     - 2.214
      - 0
    * - ``stn_sched``
-     - 1.592
+     - 1.795
      - 3.374
-     - 1.794
+     - 1.693
      - 0
    * - ``stn_qpp``
-     - 2.778
-     - 1.900
+     - 2.934
+     - 1.947
      - none
      - 0
    * - ``stn_enc``
-     - 3.691
-     - 3.437
-     - 3.107
+     - 3.785
+     - 3.344
+     - 3.044
      - 0
 
 Each row below is the output of ``syn/pnr_report.py`` at the end of ``make

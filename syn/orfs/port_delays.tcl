@@ -8,10 +8,12 @@ set outputs [all_outputs]
 set_input_delay 0 -clock clk $inputs
 set_output_delay 0 -clock clk $outputs
 
+# The time a path takes of the period, with the setup of its register
 proc write_paths {channel kind args} {
+  set period [get_property [get_clocks clk] period]
   foreach path [find_timing_paths -path_delay max -scenes slow {*}$args \
     -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack] {
-    puts $channel [format "%s %.3f %s %s" $kind [sta::time_sta_ui [$path data_arrival_time]] \
+    puts $channel [format "%s %.3f %s %s" $kind [expr {$period - [sta::time_sta_ui [$path slack]]}] \
       [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
   }
 }
