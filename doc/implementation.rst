@@ -162,7 +162,9 @@ well.
 * ``syn/budgets_gate.tcl`` times the clock gate in OpenSTA with 0.1 pF on its
   output and a 0.5 ns clock slew, and fails when its delay leaves the table's
   bounds (0.705 ns at the slow corner and 0.283 ns at the fast one, against
-  0.938 ns).
+  0.938 ns). The unit flow sees an ideal clock edge at its pin, and the 0.64 ns
+  slew of the gate's output makes the first buffer of the unit's clock tree
+  about 0.2 ns slower, which the 0.23 ns left to ``gate_max`` covers.
 
 The check runs in ``make elab``, so in CI, and before every ``make pnr``,
 ``make pnr-signoff`` and ``make pnr-ports``. The longest chains through units
@@ -183,7 +185,10 @@ the paths inside its unit allow and the latest time its receivers allow, with
 1.7 ns of setup slack on every port path (``port_margin_ns``, less up to
 16 ps where the rows are rounded to 0.001 of the period) and ``hop`` on every net, and
 gives the port the middle of that window. A bus whose bits come from several
-units (``i_acc`` of ``stn_sched``) gets a row per source. The table must be
+units (``i_acc`` of ``stn_sched``) gets a row per source. The rows of
+``stn_siso`` come from the middle engine that is laid out, so the tail input
+of engine 3 (``i_tail``, registered in ``stn_siso_tail``) has a row that no
+measured path backs. The table must be
 written again after an RTL change that moves a port path, which ``make
 pnr-ports`` shows, because it asks for 1.5 ns on every port path. A table
 newer than a unit's ``1_synth.sdc`` sends the flow back to that step, since
@@ -230,7 +235,7 @@ may be laid out unit by unit, so ``make pnr`` lays out one unit at a time.
    * - ``UNIT``
      - Laid out
    * - ``stn_siso``
-     - one engine with its ``stn_esd``, both add-compare-select loops
+     - one middle engine (``FIRST`` and ``LAST`` zero) with its ``stn_esd``, both add-compare-select loops
    * - ``stn_llrmem``
      - the LLR and extrinsic banks, 56 macros
    * - ``stn_dma``
