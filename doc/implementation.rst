@@ -224,7 +224,7 @@ the cells.
 Layout
 ------
 
-The block has 332,060 cells, far past the 40,000 cells above which the block
+The block has 331,992 cells, far past the 40,000 cells above which the block
 may be laid out unit by unit, so ``make pnr`` lays out one unit at a time.
 ``UNIT`` names the unit and ``NUM_CORES`` the threads of the flow.
 
@@ -377,10 +377,9 @@ Results
 -------
 
 The synthesis and timing rows come from one ``make synth`` and one ``make
-timing`` run on the current RTL with ``BLOCK_VERSION`` set to 0x00010001,
-which changes one constant of the ``VERSION`` read. Synthesis ran with two units at a
-time (``SYN_JOBS=2``) on an 8-core machine that three layouts and other
-builds kept loaded.
+timing`` run on the current RTL. Synthesis ran with two units at a time
+(``SYN_JOBS=2``) at ``nice -n 10`` on an 8-core machine beside three
+layouts.
 
 .. list-table::
    :header-rows: 1
@@ -390,7 +389,7 @@ builds kept loaded.
      - Value
      - Measured by
    * - ``stn_top`` standard cells
-     - 332,060
+     - 331,992
      - ``make synth``
    * - ``stn_top`` flip-flops
      - 63,201
@@ -402,7 +401,7 @@ builds kept loaded.
      - 5.85 and 4.52 mm\ :sup:`2`
      - ``make synth``
    * - ``make synth`` wall time, two units at a time
-     - 5.0 min
+     - 2.2 min
      - ``make synth``
    * - ``stn_top`` worst setup slack at the slow corner, before layout
      - 3.913 ns, no failing endpoint
@@ -411,7 +410,7 @@ builds kept loaded.
      - 8.861 and 8.479 ns
      - ``make timing``
    * - ``make timing`` wall time
-     - 1.0 min
+     - 0.4 min
      - ``make timing``
    * - ``stn_top`` maximum slew and capacitance violations, before layout
      - 288 and 0
@@ -420,7 +419,7 @@ builds kept loaded.
 The worst path of the block before layout ends at ``u_walk.active_r`` of
 the rate-matching walk of ``stn_enc`` (3.91 ns). Next come the paths from
 ``i_rst_n`` through the valid gating of ``stn_dma`` to ``o_axi_arvalid``,
-``o_axi_awvalid`` and ``o_axi_wvalid`` (4.21 ns), which get only the 40% of
+``o_axi_awvalid`` and ``o_axi_wvalid`` (4.20 ns), which get only the 40% of
 the period left by the two port delays, then ``u_walk.issued_r`` of the same
 walk of ``stn_enc`` (from 4.25 ns) and the address walk of ``stn_ratedm``
 (``u_walk.col_count_r`` from 4.67 ns, ``u_walk.group_r`` from 4.90 ns and
@@ -1316,21 +1315,16 @@ machine, so the model's values are carried to Icarus through files.
        windows, none wrong, PASS
      - ``make gls-test``
    * - Icarus build and run of the reset test
-     - 1.0 min (3.5 GB) and 0.8 min (1.3 GB)
+     - 0.4 min (3.5 GB) and 0.4 min (1.3 GB)
      - ``make gls-reset``
    * - Icarus build and run of the netlist test
-     - 0.9 min (3.5 GB) and 19.8 min (1.4 GB)
+     - 0.4 min (3.5 GB) and 11.4 min (1.4 GB)
      - ``make gls-test``
 
-These rows come from ``make gls`` on the netlist of that same RTL,
-run with two jobs at ``nice -n 10`` right after ``make synth`` and ``make
-timing``, beside three layouts and other builds that kept the 8 cores at a
-load of 11 to 17. The replay ran at about 15 cycles a second. The first
-``make gls`` stopped in the Verilator build of the testbench, because the
-Makefile sets ``OBJCACHE`` to ``ccache`` and ccache was not installed on the
-build machine. It was run again with ``OBJCACHE`` empty and
-``TB_PARALLEL=2``, and kept the Icarus build of the netlist test that the
-first attempt had finished. ``make gls``
+These rows come from ``make gls`` on the netlist of that same RTL, run at
+``nice -n 10`` right after ``make synth`` and ``make timing``, beside three
+layouts that kept the 8 cores at a load of 8 to 20. The replay ran at about
+26 cycles a second, and the whole target took 14 minutes. ``make gls``
 starts from the netlist of ``make synth`` and the built top-level testbench,
 and rebuilds them first when they are out of date.
 
@@ -1362,7 +1356,7 @@ macro areas are those of the Liberty files.
      - Cell area (mm\ :sup:`2`)
      - Macro area (mm\ :sup:`2`)
    * - ``stn_csr``
-     - 36,026
+     - 35,958
      - 8,078
      - 1
      - 0.659
@@ -1434,7 +1428,7 @@ macro areas are those of the Liberty files.
      - 0.001
      - 0.000
    * - Total
-     - 332,060
+     - 331,992
      - 63,201
      - 100
      - 5.848
