@@ -112,17 +112,17 @@ edge at the unit clock pins:
      - settle by 0.70, held for 0.02
      - 4.688 ns and -0.313 ns
    * - unit inputs wired to block inputs (``i_rst_n`` among them)
-     - settle by 0.33, change from 0.02
-     - 5.156 ns and 0.313 ns
+     - settle by 0.33, change from 0.03
+     - 5.156 ns and 0.469 ns
    * - unit outputs wired to block outputs
-     - settle by 0.67, held for 0.04
-     - 5.156 ns and -0.625 ns
+     - settle by 0.67, held for 0.05
+     - 5.156 ns and -0.781 ns
    * - other unit outputs
-     - settle by the row of the port, held for 0.04
-     - ``1 - row`` of the period and -0.625 ns
+     - settle by the row of the port, held for 0.05
+     - ``1 - row`` of the period and -0.781 ns
    * - other unit inputs
-     - settle by the row of the port, change from 0.02
-     - ``row`` of the period and 0.313 ns
+     - settle by the row of the port, change from 0.03
+     - ``row`` of the period and 0.469 ns
    * - the engine strobes of ``i_acc`` of ``stn_sched``
      - change from -0.02
      - they pass a top-level flop and AND gate
@@ -130,7 +130,11 @@ edge at the unit clock pins:
 The top-level clock tree must reach every unit clock pin and clock-gate input
 within 0.02 of the period (``skew``), which every hold budget leaves free, and
 every net leaves 0.03 (``hop``) of its setup to the top-level wiring and that
-skew. ``stn_siso``, ``stn_ratedm`` and ``stn_enc`` sit behind
+skew. The hold budgets sit near what a unit's own clock tree gives at the fast
+corner (0.55 to 0.67 ns of insertion delay in ``stn_dma``), because a layout of
+``stn_dma`` whose inputs assumed a change 0.313 ns after the edge put twelve
+delay cells on one input path to meet hold and then failed setup on it by
+0.44 ns. ``stn_siso``, ``stn_ratedm`` and ``stn_enc`` sit behind
 ``sg13g2_lgcp_1`` clock gates in ``stn_top``, so their edge comes later by the
 insertion delay of the gate, which the table bounds by 0.00 and 0.06 of the
 period (``gate_min``, ``gate_max``). Their port delays are moved to their own
