@@ -106,14 +106,14 @@ edge at the unit clock pins:
      - Budget
      - Port delays
    * - block inputs of ``stn_top``
-     - settle by 0.30, change from 0.05
-     - 4.688 ns and 0.781 ns
+     - settle by 0.30 (``i_rst_n`` by 0.10), change from 0.05
+     - 4.688 ns (1.563 ns) and 0.781 ns
    * - block outputs of ``stn_top``
      - settle by 0.70, held for 0.02
      - 4.688 ns and -0.313 ns
-   * - unit inputs wired to block inputs (``i_rst_n`` among them)
-     - settle by 0.33, change from 0.03
-     - 5.156 ns and 0.469 ns
+   * - unit inputs wired to block inputs
+     - settle by 0.33 (``i_rst_n`` by 0.13), change from 0.03
+     - 5.156 ns (2.031 ns) and 0.469 ns
    * - unit outputs wired to block outputs
      - settle by 0.67, held for 0.05
      - 5.156 ns and -0.781 ns
@@ -134,7 +134,9 @@ skew. The hold budgets sit near what a unit's own clock tree gives at the fast
 corner (0.55 to 0.67 ns of insertion delay in ``stn_dma``), because a layout of
 ``stn_dma`` whose inputs assumed a change 0.313 ns after the edge put twelve
 delay cells on one input path to meet hold and then failed setup on it by
-0.44 ns. ``stn_siso``, ``stn_ratedm`` and ``stn_enc`` sit behind
+0.44 ns. The reset must settle by 0.10 of the period at the block port
+(interface note, section "Ports"), because every unit gates its valid and ready
+outputs with it, and those gated outputs start several chains through units. ``stn_siso``, ``stn_ratedm`` and ``stn_enc`` sit behind
 ``sg13g2_lgcp_1`` clock gates in ``stn_top``, so their edge comes later by the
 insertion delay of the gate, which the table bounds by 0.00 and 0.06 of the
 period (``gate_min``, ``gate_max``). Their port delays are moved to their own
@@ -182,12 +184,14 @@ The rows of the unit ports between units are written by ``make
 budget-table``. It runs the flow's synthesis of every unit and
 ``syn/orfs/port_delays.tcl``, which records the delay of every path from a
 register to an output, from an input to each output it reaches and from an
-input to its slowest register, with the setup time of the register, at the
-slow corner with an ideal clock. Then
+input to its slowest register and to its slowest SRAM macro input, with the
+setup time of the register or macro, at the slow corner with an ideal clock. Then
 ``syn/budget_table.py`` finds for each port the earliest time its drivers and
 the paths inside its unit allow and the latest time its receivers allow, with
 1.7 ns of setup slack on every port path (``port_margin_ns``, less up to
-16 ps where the rows are rounded to 0.001 of the period) and ``hop`` on every net, and
+16 ps where the rows are rounded to 0.001 of the period) and 3.0 ns more on
+every input path into an SRAM macro for the delay cells that meet the
+macro's hold time (``macro_hold_ns``) and ``hop`` on every net, and
 gives the port the middle of that window. A bus whose bits come from several
 units (``i_acc`` of ``stn_sched``) gets a row per source. The rows of
 ``stn_siso`` come from the middle engine that is laid out, so the tail input
@@ -477,32 +481,32 @@ its layout started.
      - none
      - 0
    * - ``stn_llrmem``
-     - 3.012
+     - 4.575
      - 1.962
-     - 1.692
+     - 2.203
      - 0
    * - ``stn_dma``
-     - 2.617
-     - 4.606
-     - 1.807
+     - 3.330
+     - 4.582
+     - 3.370
      - 0
    * - ``stn_stop``
      - 1.927
      - 5.267
-     - 1.701
+     - 1.700
      - 0
    * - ``stn_csr``
-     - 4.063
+     - 5.626
      - 6.374
-     - 3.917
+     - 5.480
      - 0
    * - ``stn_ratedm``
-     - 2.563
-     - 3.545
-     - 2.214
+     - 4.125
+     - 2.217
+     - 1.687
      - 0
    * - ``stn_sched``
-     - 1.795
+     - 3.357
      - 3.374
      - 1.693
      - 0
@@ -512,21 +516,42 @@ its layout started.
      - none
      - 0
    * - ``stn_enc``
-     - 3.785
+     - 5.478
      - 3.344
-     - 3.044
+     - 1.700
      - 0
 
+Layouts under the port budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 Each row below is the output of ``syn/pnr_report.py`` at the end of ``make
-pnr UNIT=<unit>``. The rows of ``stn_csr`` and ``stn_sched`` are on the
-current RTL, and so are the rows of ``stn_ratedm`` and ``stn_dma``. The row
-of ``stn_stop`` is on the RTL of release 1.0, which the unit has changed
-since (section "Layouts after release 1.0"), and the other
-rows are on the current RTL. Slack is in ns, at 15.625 ns with the port delays
-of the constraint file, after routing with the extracted parasitics. Setup
-is the worst setup slack and hold the worst hold slack at each corner. The
-slew and capacitance columns count the pins over the library limits after
+pnr UNIT=<unit>`` on the current RTL and the current budget table. Slack is
+in ns, at 15.625 ns, after routing with the extracted parasitics. Setup is
+the worst setup slack and hold the worst hold slack at each corner. The slew
+and capacitance columns count the pins over the library limits after
 routing.
+
+LAYOUT_ROWS
+
+The first layouts under the budgets used the table of commit 80b6b56, whose
+inputs assumed a change 0.02 of the period after the edge and whose outputs
+were held for 0.02. Both that finished failed setup on an input path that
+the hold repair had filled with delay cells: ``stn_dma`` by 0.437 ns from
+``i_rd_cmd_bytes[17]`` (twelve delay cells, hold slack 0.116 and 0.044 ns)
+and ``stn_llrmem`` by 0.687 ns from ``i_ld1_valid[3]`` to a word-1 macro
+(seven delay cells, hold slack 0.380 and 0.150 ns). Neither had an unrouted
+net, a router violation, or a slew or capacitance violation. The table now
+assumes 0.03 and holds 0.05 (section "Constraints").
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+The rows below were signed off with 30% of the period on each side of every
+unit port, which did not meet on the nets between units, so they no longer
+count as sign-off. They are kept as the record of those runs. The row of
+``stn_stop`` is on the RTL of release 1.0, the rows of ``stn_llrmem`` and
+``stn_qpp`` are on RTL whose read-port registers were renamed since, and the
+other rows are on the current RTL (section "Layouts after release 1.0").
 
 .. list-table::
    :header-rows: 1

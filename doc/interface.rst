@@ -75,6 +75,13 @@ port                dir    width   meaning
 ``o_irq``           out    1       level interrupt
 =================== ====== ======= =============================================
 
+Every input but ``i_clk`` may change from 0.05 of the period after the rising
+clock edge and must be settled 0.30 of the period after it, except
+``i_rst_n``, which must be settled 0.10 of the period after the edge, as it is
+when a synchronizer flop beside the block drives it. Every output holds its
+value for 0.02 of the period after the edge and is settled 0.70 of the period
+after it.
+
 The manager uses one AXI ID per stream:
 
 == =================================

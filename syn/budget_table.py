@@ -19,14 +19,14 @@ def port_bit(name):
 
 def read_delays(folder, units):
     # Worst delay in ns of each port path, bit by bit, from an ideal clock and zero port delays
-    to_output, through, from_input = {}, {}, {}
+    to_output, through, from_input, to_macro = {}, {}, {}, {}
     for unit in units:
         path = Path(folder) / f"delays_{unit}.txt"
         if not path.is_file():
             fail(f"missing port-path delays {path}")
         for line in path.read_text().splitlines():
             words = line.split()
-            if len(words) != 4 or words[0] not in ("ro", "io", "ir"):
+            if len(words) != 4 or words[0] not in ("ro", "io", "ir", "im"):
                 fail(f"{path}: cannot read {line!r}")
             kind, delay = words[0], float(words[1])
             start, end = port_bit(words[2]), port_bit(words[3])
@@ -34,10 +34,12 @@ def read_delays(folder, units):
                 key, store = (unit,) + end, to_output
             elif kind == "io":
                 key, store = (unit,) + start + end, through
-            else:
+            elif kind == "ir":
                 key, store = (unit,) + start, from_input
+            else:
+                key, store = (unit,) + start, to_macro
             store[key] = max(store.get(key, 0.0), delay)
-    return to_output, through, from_input
+    return to_output, through, from_input, to_macro
 
 
 def ranges(indexes):
@@ -68,7 +70,8 @@ def main():
     glue = constants["glue_max"]
     gated = netlist.gated_units()
     units = sorted({netlist.unit(name) for name in netlist.cells if netlist.kind(name) == "unit"})
-    to_output, through, from_input = read_delays(sys.argv[3], units)
+    to_output, through, from_input, to_macro = read_delays(sys.argv[3], units)
+    macro_hold = constants["macro_hold_ns"] / PERIOD
 
     # PORT GROUPS
     # An output is one group. The bits of an input are grouped by the ports
@@ -160,6 +163,9 @@ def main():
             else:
                 delay = worst(from_input, node)
                 value = 1.0 if delay is None else 1.0 - delay / PERIOD - margin
+                delay = worst(to_macro, node)
+                if delay is not None:
+                    value = min(value, 1.0 - delay / PERIOD - macro_hold - margin)
                 for end, delay in outputs_of[node]:
                     value = min(value, latest(end) - delay / PERIOD - margin - gate(unit))
             late[node] = value

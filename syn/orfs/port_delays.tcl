@@ -18,11 +18,25 @@ proc write_paths {channel kind args} {
   }
 }
 
-# Every input to every output it reaches, and to its slowest register
+# SRAM macro inputs, whose hold time the layout meets with delay cells
+set macro_pins {}
+foreach macro [get_cells -quiet -filter "ref_name =~ RM_IHPSG13_*"] {
+  foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+    if {![regexp {_CLK$} [get_property $pin lib_pin_name]]} {
+      lappend macro_pins $pin
+    }
+  }
+}
+
+# Every input to every output it reaches, to its slowest register and to its
+# slowest macro input
 set channel [open $::env(STN_DELAYS) w]
 write_paths $channel ro -from [all_registers -clock_pins] -to $outputs
 foreach port $inputs {
   write_paths $channel io -from $port -to $outputs
   write_paths $channel ir -from $port -to [all_registers -data_pins] -group_path_count 1
+  if {[llength $macro_pins] > 0} {
+    write_paths $channel im -from $port -to $macro_pins -group_path_count 1
+  }
 }
 close $channel
