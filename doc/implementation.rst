@@ -385,7 +385,7 @@ Results
 -------
 
 The synthesis and timing rows come from one ``make synth`` and one ``make
-timing`` run on the current RTL. Synthesis ran with two units at a time
+timing`` run on the current RTL and constraints. Synthesis ran with two units at a time
 (``SYN_JOBS=2``) at ``nice -n 10`` on an 8-core machine beside three
 layouts.
 
@@ -425,11 +425,8 @@ layouts.
      - ``make timing``
 
 The worst path of the block before layout ends at ``u_walk.active_r`` of
-the rate-matching walk of ``stn_enc`` (3.91 ns). Next come the paths from
-``i_rst_n`` through the valid gating of ``stn_dma`` to ``o_axi_arvalid``,
-``o_axi_awvalid`` and ``o_axi_wvalid`` (4.20 ns), which get only the 40% of
-the period left by the two port delays, then ``u_walk.issued_r`` of the same
-walk of ``stn_enc`` (from 4.25 ns) and the address walk of ``stn_ratedm``
+the rate-matching walk of ``stn_enc`` (3.91 ns). Next come
+``u_walk.issued_r`` of the same walk of ``stn_enc`` (from 4.25 ns) and the address walk of ``stn_ratedm``
 (``u_walk.col_count_r`` from 4.67 ns, ``u_walk.group_r`` from 4.90 ns and
 ``u_walk.geom_next_r`` from 4.92 ns).
 
