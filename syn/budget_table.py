@@ -6,9 +6,8 @@ import re
 import sys
 from pathlib import Path
 
-from budgets import TOP, Netlist, Table, fail
+from budgets import PERIOD, TOP, Netlist, Table, fail
 
-PERIOD = 15.625
 MARKER = "# UNIT PORTS, written by make budget-table"
 
 
