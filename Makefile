@@ -42,7 +42,7 @@ help:
 	@echo "coverage  line and branch coverage of the RTL and the test plan's cover points"
 	@echo "formal    SymbiYosys proofs at small sizes"
 	@echo "mutants   every row of the mutant table against its test (dv/mutants/mutants.tsv)"
-	@echo "outside CI: latency latency-enc accuracy energy esd-study esd-loss iter-study fer-model formal-dma-streams synth timing timing-siso budget-table pnr-ports pnr (UNIT=<unit>) gls"
+	@echo "outside CI: latency latency-enc accuracy energy esd-study esd-loss iter-study fer-model formal-dma-streams synth timing timing-siso budget-table pnr-ports pnr pnr-signoff (UNIT=<unit>) gls"
 
 # LINT
 # unit:top pairs; every unit list is linted with the package and the wrappers

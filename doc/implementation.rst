@@ -7,7 +7,8 @@ OpenROAD-flow-scripts (ORFS) with its ``ihp-sg13g2`` platform for layout. The
 scripts are in ``syn/`` and the make targets in ``syn/syn.mk``. Of them only
 ``make budgets`` runs in CI, inside ``make elab``. Every output goes to
 ``build/syn``, ``build/budgets``, ``build/pnr`` or ``build/gls`` and is never
-committed.
+committed, except the unit port rows that ``make budget-table`` writes into
+``syn/orfs/budgets.tsv``.
 
 The tools are found through the environment:
 
@@ -125,18 +126,19 @@ edge at the unit clock pins:
      - ``row`` of the period and 0.469 ns
    * - the engine strobes of ``i_acc`` of ``stn_sched``
      - change from -0.02
-     - they pass a top-level flop and AND gate
+     - -0.313 ns (bits 6 to 29, which pass a top-level flop and AND gate)
 
 The top-level clock tree must reach every unit clock pin and clock-gate input
 within 0.02 of the period (``skew``), which every hold budget leaves free, and
 every net leaves 0.03 (``hop``) of its setup to the top-level wiring and that
 skew. The hold budgets sit near what a unit's own clock tree gives at the fast
-corner (0.55 to 0.67 ns of insertion delay in ``stn_dma``), because a layout of
-``stn_dma`` whose inputs assumed a change 0.313 ns after the edge put twelve
-delay cells on one input path to meet hold and then failed setup on it by
-0.44 ns. The reset must settle by 0.10 of the period at the block port
-(interface note, section "Ports"), because every unit gates its valid and ready
-outputs with it, and those gated outputs start several chains through units. ``stn_siso``, ``stn_ratedm`` and ``stn_enc`` sit behind
+corner (0.55 to 0.67 ns of insertion delay in ``stn_dma``), to avoid delay
+cells on input paths that then fail setup. The reset must settle by 0.10 of
+the period at the block port (interface note, section "Ports"), because every
+unit gates its valid and ready outputs with it, and those gated outputs start
+several chains through units.
+
+``stn_siso``, ``stn_ratedm`` and ``stn_enc`` sit behind
 ``sg13g2_lgcp_1`` clock gates in ``stn_top``, so their edge comes later by the
 insertion delay of the gate, which the table bounds by 0.00 and 0.06 of the
 period (``gate_min``, ``gate_max``). Their port delays are moved to their own
@@ -154,8 +156,10 @@ well.
   top-level gates to each unit input, block output, flop or clock-gate enable
   it reaches. It fails when a value arrives later than its receiver's row
   less ``hop``, counting 0.05 of the period for each top-level gate and for
-  the clock-to-output of a top-level flop, or when a driver holds its value
-  for less than its receiver assumes plus ``skew``.
+  the clock-to-output of a top-level flop (``glue_max``), or when a driver
+  holds its value for less than its receiver assumes plus ``skew``. A
+  top-level flop or clock-gate enable has no row and takes its value by 0.95
+  of the period (``glue_setup``).
 * It flattens each unit and finds every input bit that reaches an output bit
   without a register, through an asynchronous RAM read among others, and
   fails when the unit's two rows leave such a path less than 1.5 ns
@@ -172,7 +176,7 @@ well.
   slew of the gate's output makes the first buffer of the unit's clock tree
   about 0.2 ns slower, which the 0.23 ns left to ``gate_max`` covers.
 
-The check runs in ``make elab``, so in CI, and before every ``make pnr``,
+The check runs in ``make elab`` and before every ``make pnr``,
 ``make pnr-signoff`` and ``make pnr-ports``. The longest chains through units
 run from the decode faults of ``stn_qpp`` and ``stn_llrmem`` through
 ``stn_sched`` to the sign-stability verdict of ``stn_stop`` and back through
@@ -181,7 +185,8 @@ through the ready outputs of ``stn_dma`` and ``stn_sched`` to the decoded-bit
 stream of ``stn_stop``.
 
 The rows of the unit ports between units are written by ``make
-budget-table``. It runs the flow's synthesis of every unit and
+budget-table``, which ends with ``make budgets``. It runs the flow's synthesis
+of every unit whose RTL is newer than its delays in ``build/budgets``, and
 ``syn/orfs/port_delays.tcl``, which records the delay of every path from a
 register to an output, from an input to each output it reaches and from an
 input to its slowest register and to its slowest SRAM macro input, with the
@@ -295,6 +300,8 @@ matter are:
   past zero at the macro inputs alone. ``syn/orfs/corners.tcl`` removes it
   again, so sign-off on the routed parasitics asks for zero slack like every
   other endpoint (see "Hold at the macro inputs" below),
+* ``CORE_MARGIN = 25`` for ``stn_dma`` and ``stn_ratedm``, whose many pins
+  left Metal3 spacing faults against the power ring at the default margin,
 * no antenna repair after global routing for ``stn_csr``
   (``MAX_REPAIR_ANTENNAS_ITER_GRT`` empty), because that repair stopped in the
   router with GRT-0183 on its first run, so the unit repairs antennas after
@@ -304,9 +311,9 @@ matter are:
   The flow places the tie cells before the macros, and global placement then
   moves them anywhere. In the routed ``stn_llrmem`` of the first run with the
   margins below, tie cells sat up to 2.5 mm from the macro pins they hold, and
-  all 31 slew violations were on those wires. Run on that unit's global placement, the script leaves no tie cell
-  more than 14 um from its load after legalization. The ``stn_sched``,
-  ``stn_siso`` and ``stn_qpp`` runs of this round started before it,
+  all 31 slew violations were on those wires. Run on that unit's global
+  placement, the script leaves no tie cell more than 14 um from its load after
+  legalization,
 * ``MACRO_PLACEMENT_TCL`` set to ``syn/orfs/macro_edges.tcl`` for
   ``stn_siso``. Every signal pin of the SRAM macros is on one long edge, and
   the macro placer had stacked the three state-metric macros of this unit
@@ -319,9 +326,9 @@ matter are:
   three boundary-metric macros sat on the edges, and two boundary-metric
   macros and the decided-state macro in the middle row. The wider core of
   the current setting leaves the middle row empty,
-* ``SLEW_MARGIN = 30`` and ``CAP_MARGIN = 20`` for ``stn_llrmem`` and
-  ``stn_siso``, the units whose SRAM macro inputs failed the slew limit before
-  layout. A macro input allows 0.595 ns of slew at the slow corner and 0.38 ns
+* ``SLEW_MARGIN = 30`` and ``CAP_MARGIN = 20`` for ``stn_llrmem``,
+  ``stn_siso`` and ``stn_dma``, the units whose SRAM macro pins failed the slew
+  or capacitance limit. A macro input allows 0.595 ns of slew at the slow corner and 0.38 ns
   at the fast one, against 2.5 ns for a cell input. ``repair_design`` meets
   these limits on estimated wires, and the routed wires of the earlier
   ``stn_llrmem`` layout still had 44 slew and 19 capacitance violations, so
@@ -330,7 +337,8 @@ matter are:
   violation in ``stn_llrmem`` (0.07 pF on ``A_DOUT[6]`` of an extrinsic
   macro, against 0.064 pF), and the second layout of ``stn_siso`` the same
   on ``A_DOUT[7]`` of its decided-state macro, so both units aim 40% under
-  the capacitance limit. ``stn_csr`` takes the same capacitance margin,
+  the capacitance limit, and so does ``stn_dma``, whose routed read buffers
+  had eight read-data outputs over the limit. ``stn_csr`` takes the same capacitance margin,
   without the slew margin, because its third layout had 0.08 pF on two
   read-data outputs of its ring macro.
 
@@ -532,7 +540,7 @@ LAYOUT_ROWS
 
 The first layouts under the budgets used the table of commit 80b6b56, whose
 inputs assumed a change 0.02 of the period after the edge and whose outputs
-were held for 0.02. Both that finished failed setup on an input path that
+were held for 0.02. The two that finished failed setup on an input path that
 the hold repair had filled with delay cells: ``stn_dma`` by 0.437 ns from
 ``i_rd_cmd_bytes[17]`` (twelve delay cells, hold slack 0.116 and 0.044 ns)
 and ``stn_llrmem`` by 0.687 ns from ``i_ld1_valid[3]`` to a word-1 macro

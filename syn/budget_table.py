@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Writes the unit port rows of syn/orfs/budgets.tsv from the port-path delays of each unit."""
 import collections
 import math
 import re

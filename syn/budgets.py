@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Checks the port budgets of syn/orfs/budgets.tsv on every net of stn_top."""
 import collections
 import fnmatch
 import json

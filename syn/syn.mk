@@ -46,7 +46,7 @@ budgets: | syn-pdk
 # continues from that synthesis.
 BUDGET_DELAYS := $(addprefix $(BUDGET_BUILD)/delays_,$(addsuffix .txt,$(PNR_UNITS)))
 
-$(BUDGET_BUILD)/delays_%.txt: | syn-pdk
+$(BUDGET_BUILD)/delays_%.txt: $(SYN_RTL_stn_top) syn/orfs/port_delays.tcl | syn-pdk
 	@mkdir -p $(BUDGET_BUILD) $(PNR_BUILD)/$*
 	@$(call PNR_TABLE_FRESH,$*)
 	cd $(PNR_BUILD)/$* && \

@@ -89,7 +89,8 @@ make -j8 lint test elab coverage formal mutants
 - `elab`: Yosys on the whole design, failing on any latch, combinational loop,
   undriven or multiply driven net, and `make budgets`, failing on any net
   between units, or path through a unit, that does not fit the port budgets
-  the units are laid out with (implementation note, section "Constraints").
+  the units are laid out with, and on unit clocks or a clock-gate delay that
+  leave the table's rules (implementation note, section "Constraints").
 - `coverage`: 90% of lines and branches per unit and the required cover points
   (coverage note).
 - `formal`: `formal-qpp`, `formal-dma`, `formal-esd`, `formal-order`,
@@ -135,8 +136,8 @@ takes 2 to 15 minutes, depending on the load of the machine).
 | line and branch coverage of the RTL | 100.0% and 100.0% | at least 90% | `make coverage` |
 | mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
 | worst setup slack of the block at the slow corner before layout, and of the forward and backward ACS loops | 3.91 ns, 8.86 and 8.48 ns | at least 0 | `make timing` |
-| port budgets: nets between units and block ports, and paths through units | 4,680 net bits and 478 paths, none over budget; clock gate 0.705 ns at the slow corner | every net and path within its budget, gate within 0.938 ns | `make budgets` |
-| worst slack of a port path, every unit after the flow's synthesis, with the port budgets | 1.69 ns (`stn_llrmem`, `i_ld1_valid` to `o_acc_llr_wr`) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
+| port budgets: nets between units and block ports, and paths through units | 4,680 net bits and 478 paths, none over budget, and the clock gate 0.705 ns at the slow corner | every net and path within its budget, gate within 0.938 ns | `make budgets` |
+| worst slack of a port path, every unit after the flow's synthesis, with the port budgets | 1.687 ns (`stn_ratedm`, `i_llr_done` to `o_llr_abort`) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
 | netlist from X: every control output known after reset, and the replay of test `gls` against the model | pass, and pass with 17,910 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
 
 Layouts by `make pnr UNIT=<unit>` (`stn_esd` inside `stn_siso`), slack in ns
