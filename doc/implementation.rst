@@ -536,7 +536,56 @@ the worst setup slack and hold the worst hold slack at each corner. The slew
 and capacitance columns count the pins over the library limits after
 routing.
 
-LAYOUT_ROWS
+.. list-table::
+   :header-rows: 1
+   :widths: 14 13 13 10 10 12 10 18
+
+   * - ``UNIT``
+     - Setup slow, fast
+     - Hold slow, fast
+     - Unrouted, DRC
+     - Slew, cap
+     - Cells, macros
+     - Utilization
+     - Result
+   * - ``stn_dma``
+     - -0.202, 2.819
+     - 0.237, -0.033
+     - 0, 0
+     - 0, 0
+     - 42,823, 4
+     - 38%
+     - fail, 46 min with three threads
+   * - ``stn_stop``
+     - -0.529, 1.619
+     - 0.460, 0.067
+     - 0, 0
+     - 0, 0
+     - 81,917, 0
+     - 29%
+     - fail, 1 h 21 min with three threads
+   * - ``stn_ratedm``
+     - -0.968, 1.269
+     - 0.456, -0.532
+     - 0, 0
+     - 0, 0
+     - 46,098, 0
+     - 31%
+     - fail, 1 h 7 min with two threads
+
+Every unit fails on paths from its input ports. The worst setup paths start
+at ``i_rd_cmd_bytes[19]`` of ``stn_dma`` (to ``deliver_left_r[13]`` of the
+second read stream), ``i_hi_done`` of ``stn_stop`` (to ``head[0]``) and
+``i_sb_rd_data[6]`` of ``stn_ratedm`` (to ``u_sbread.byte_r[146]``), and
+each carries delay cells from the hold repair (50, 36 and 52
+``sg13g2_dlygate4sd3_1`` on the worst paths of the reports). The hold failure
+of ``stn_ratedm`` is its path from ``i_llr_done`` to ``o_llr_abort``, whose
+input may change 0.03 of the period after the edge less the 0.06 of the
+clock-gate shift while its output must hold for 0.05, so the path needs
+about 1.25 ns of delay at the fast corner. ``stn_siso``, ``stn_sched`` and
+``stn_qpp`` were started under the same table and ended before their global
+routes, and ``stn_csr``, ``stn_enc`` and ``stn_llrmem`` have no layout under
+it.
 
 The first layouts under the budgets used the table of commit 80b6b56, whose
 inputs assumed a change 0.02 of the period after the edge and whose outputs

@@ -36,8 +36,8 @@ result status, buffer flag and sequencing fields. `stn_csr` is split into
 `stn_csr`, `stn_csr_desc` and `stn_csr_axil`, resets its read path and no
 longer compares halting jobs, because at most one job halts dispatch before
 `RESUME`. `stn_stop_reader` resets its position and job fields. The port
-budgets of the layout units now meet on every net between units, and the
-units are laid out again under them (section "Measured results"). The block
+budgets of the layout units now meet on every net between units (`make
+budgets`), and no unit passes a layout under them yet (known issues). The block
 misses both energy targets (mean iterations and the saving of early state
 decision), and its other open points are the known issues below.
 
@@ -140,24 +140,20 @@ takes 2 to 15 minutes, depending on the load of the machine).
 | worst slack of a port path, every unit after the flow's synthesis, with the port budgets | 1.687 ns (`stn_ratedm`, `i_llr_done` to `o_llr_abort`) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
 | netlist from X: every control output known after reset, and the replay of test `gls` against the model | pass, and pass with 17,910 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
 
-Layouts by `make pnr UNIT=<unit>` (`stn_esd` inside `stn_siso`), slack in ns
-at the slow and fast corners after routing. Every unit has every net routed
-and no router violation. Every unit but `stn_dma` on the current RTL has no
-slew or capacitance violation, as required, and `stn_stop` has a layout of
-the release 1.0 RTL only (implementation note, section "Layouts after
-release 1.0").
+Layouts by `make pnr UNIT=<unit>` (`stn_esd` inside `stn_siso`) under the
+current port budgets, slack in ns at the slow and fast corners after routing.
+The paths between units are checked by `make budgets` on the budget table
+that every unit is signed off with, and no run times the assembled block
+after layout. The units not listed have no layout under the current budgets.
+Their earlier layouts, with 30% of the period on each side of every unit
+port, are in the implementation note (section "Layout results") and no
+longer count as sign-off.
 
-| unit | RTL | setup slack | hold slack | unrouted, router, slew, cap |
+| unit | setup slack | hold slack | unrouted, router, slew, cap | result |
 | --- | --- | --- | --- | --- |
-| `stn_siso` | final | 4.412, 8.552 | 0.312, 0.145 | 0, 0, 0, 0 |
-| `stn_llrmem` | final | 1.300, 4.197 | 0.275, 0.133 | 0, 0, 0, 0 |
-| `stn_qpp` | final | 2.533, 7.729 | 0.423, 0.164 | 0, 0, 0, 0 |
-| `stn_enc` | final | 3.056, 5.275 | 0.109, 0.046 | 0, 0, 0, 0 |
-| `stn_csr` | current | 3.779, 5.252 | 0.465, 0.194 | 0, 0, 0, 0 |
-| `stn_sched` | current | 2.580, 4.825 | 0.397, 0.189 | 0, 0, 0, 0 |
-| `stn_dma` | current, fails | 2.592, 4.777 | 0.220, 0.079 | 0, 0, 1, 8 |
-| `stn_stop` | release 1.0 | 1.967, 4.518 | 0.455, 0.188 | 0, 0, 0, 0 |
-| `stn_ratedm` | current | 2.339, 5.017 | 0.449, 0.187 | 0, 0, 0, 0 |
+| `stn_dma` | -0.202, 2.819 | 0.237, -0.033 | 0, 0, 0, 0 | fails |
+| `stn_stop` | -0.529, 1.619 | 0.460, 0.067 | 0, 0, 0, 0 | fails |
+| `stn_ratedm` | -0.968, 1.269 | 0.456, -0.532 | 0, 0, 0, 0 | fails |
 
 The energy rows count forward-metric and boundary-metric accesses together
 (accuracy note, sections "Saving under each stop rule" and "Energy run").
@@ -190,7 +186,9 @@ The energy rows count forward-metric and boundary-metric accesses together
 | The netlist test runs early state decision at T = 60, and its CRC job reads back 3 decided-state words. | T = 80, S = 4 decided no stage in the first 50 K = 512 channels of its draw. | implementation note, "Netlist tests" |
 | The netlist replay runs no AXI error on the LLR read, decoded-bit write or encoder streams and no block above K = 512. | It checks what its jobs reach, and a K = 6,144 job would add about 12 minutes. | implementation note, "Netlist tests" |
 | The netlist test replays the inputs of the class-based testbench instead of running it. | A Verilator build of the netlist did not finish its front end in 43 minutes. | implementation note, "Netlist tests" |
-| `stn_dma` on the current RTL fails `make pnr` on one slew and eight capacitance violations at its read-buffer macros, and `stn_stop` has no finished layout of the current RTL, so release 1.1 is not marked. | The macros are new in `stn_dma` and the unit had no repair margins, which it now has, and the `stn_stop` run did not finish in its session. | implementation note, "Layouts after release 1.0" |
+| No unit passes `make pnr` under the current port budgets: `stn_dma`, `stn_stop` and `stn_ratedm` fail setup by 0.20 to 0.97 ns and two of them hold, and the six other units have no layout under them, so release 1.1 is not marked. | The hold repair fills input paths with delay cells that then fail setup, and a path through a gated unit must hold 1.25 ns at the fast corner, because one port delay serves both corners. | implementation note, "Layouts under the port budgets" |
+| The port budgets assume a top-level clock tree that reaches every unit clock pin and clock-gate input within 0.02 of the period, clock gates with at most 0.1 pF of load, and 0.03 of the period for the wiring of every net. | No top-level layout exists, and the units are laid out alone. | implementation note, "Constraints" |
+| `stn_siso` is laid out, and its port rows measured, as a middle engine, so the tail input of engine 3 has a row that no measured path backs. | One engine is laid out for all four. | implementation note, "Constraints" |
 | Two mutants are waived, and the removal of the neighbour-beta held flag of `stn_siso` is not proved. | The reasons are in `dv/mutants/waivers.tsv`, and the removal rests on simulation and an assertion. | mutant note, "Rows that left the table" |
 | At a read and write latency of 64 cycles the loads miss their budgets by 17 and 21 cycles. | Nothing inside a load hides its first read and last write response. | test plan, "Throughput with a slow memory" |
 | The DROPPED access counter is checked against a bound only. | It depends on when the CRC verdict arrives. | interface note, "Dropped half-iterations" |
