@@ -1972,21 +1972,11 @@ CI run
 ------
 
 ``.ci/run`` runs ``make -j8 lint test elab coverage formal mutants``. Its
-latest run, on a clean clone with an empty ``HOME`` beside two layouts,
-passed lint and elab and failed in ``make formal-dma``, whose stream proofs
-``writes0`` and ``writes2`` reached their limit of 1,200 s under the load of
-the other targets (DMA note, section "Formal checks"). The other targets
-stopped with it, so that run gives no test, coverage or mutant result. The
-limits were raised and the tasks run four at a time. ``make formal-dma``
-then passed its eight tasks in 7 minutes beside ``make test-top``, which
-passed 123 runs with the two listed known issues failing as listed. The whole
-command was not run again.
-The run before it was on a clean clone with an empty ``HOME``, on an
-eight-core machine with three layouts beside it. Lint, test (125 top-level runs, of which the two
-listed known issues failed as listed), elab, the 23 formal tasks with the
-four deliberate formal bugs and all 37 mutant rows passed. The run failed in
-``coverage`` on one exclusion pattern that no longer matched the edited
-``stn_sched``. With the corrected exclusion file, the coverage report of that
-run's merged data gives 100% of lines and branches and 273 of the 274
-required cover points, the one missed point listed. ``.ci/run`` was not run
-again after that correction.
+latest run was on a clean clone with an empty ``HOME``, on an eight-core
+machine with three layouts beside it, at the commit that added the
+clock-gate note to the implementation note. Every target passed, including
+the 37 mutant rows, in about 37 minutes. The commits after it change the
+budget table, the ``syn/`` scripts and the documents. ``make elab``, the only
+CI target they reach, then passed on a clean clone of the final tree, and the
+whole command was not run again.
+
