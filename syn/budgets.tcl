@@ -8,12 +8,6 @@ if {[info exists ::env(BUDGET_UNIT)]} {
   # Flattened and mapped to generic gates, for its paths from inputs to outputs
   read_slang -D SYNTHESIS --ignore-assertions {*}$stubs -f rtl/top/stn_top.f --top $::env(BUDGET_UNIT)
   hierarchy -check -top $::env(BUDGET_UNIT)
-  yosys proc
-  flatten
-  opt_clean
-  memory -nomap
-  techmap
-  opt -fast
 
 } else {
 
@@ -35,12 +29,13 @@ if {[info exists ::env(BUDGET_UNIT)]} {
   if {$boxed == 0} {
     error "no layout unit found below stn_top"
   }
-
-  yosys proc
-  flatten
-  opt_clean
-  techmap
-  opt -fast
 }
+
+yosys proc
+flatten
+opt_clean
+memory -nomap
+techmap
+opt -fast
 
 write_json $::env(BUDGET_JSON)
