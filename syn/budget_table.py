@@ -126,8 +126,14 @@ def main():
         unit, port, _ = node
         return table.budget("max", unit, port, min(bits[node]))
 
-    def gate(unit):
+    # A gated unit's clock pin lies from gate_min to gate_max after the ungated
+    # ones: its outputs may settle gate_max later, its inputs be captured
+    # gate_min earlier, and a path through it loses the spread of the two
+    def late_pin(unit):
         return constants["gate_max"] if unit in gated else 0.0
+
+    def early_pin(unit):
+        return constants["gate_min"] if unit in gated else 0.0
 
     # EARLIEST AND LATEST ARRIVALS
     early, late = {}, {}
@@ -141,9 +147,9 @@ def main():
                 value = row(node)
             elif port.startswith("o_"):
                 delay = worst(to_output, node)
-                value = 0.0 if delay is None else delay / PERIOD + margin + gate(unit)
+                value = 0.0 if delay is None else delay / PERIOD + margin + late_pin(unit)
                 for source, delay in inputs_of[node]:
-                    value = max(value, earliest(source) + delay / PERIOD + margin + gate(unit))
+                    value = max(value, earliest(source) + delay / PERIOD + margin + late_pin(unit) - early_pin(unit))
             else:
                 value = max((earliest(source) + depth * glue for source, depth in drivers[node]), default=0.0) + hop
             early[node] = value
@@ -160,12 +166,12 @@ def main():
                 value = min((latest(end) - hop - depth * glue for end, depth in receivers[node]), default=1.0)
             else:
                 delay = worst(from_input, node)
-                value = 1.0 if delay is None else 1.0 - delay / PERIOD - margin
+                value = 1.0 if delay is None else 1.0 - delay / PERIOD - margin + early_pin(unit)
                 delay = worst(to_macro, node)
                 if delay is not None:
-                    value = min(value, 1.0 - delay / PERIOD - macro_hold - margin)
+                    value = min(value, 1.0 - delay / PERIOD - macro_hold - margin + early_pin(unit))
                 for end, delay in outputs_of[node]:
-                    value = min(value, latest(end) - delay / PERIOD - margin - gate(unit))
+                    value = min(value, latest(end) - delay / PERIOD - margin - late_pin(unit) + early_pin(unit))
             late[node] = value
         return late[node]
 

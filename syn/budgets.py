@@ -291,7 +291,9 @@ def main():
     folder = sys.argv[3]
     through_checked = 0
     for unit in sorted({netlist.unit(name) for name in netlist.cells if netlist.kind(name) == "unit"}):
-        shift = constants["gate_max"] if unit in gated else 0.0
+        # A gated unit signs its port delays off against its own clock pin, which may be
+        # anywhere from gate_min to gate_max, so a path through it loses that spread
+        shift = constants["gate_max"] - constants["gate_min"] if unit in gated else 0.0
         for in_port, in_index, out_port, out_index in sorted(through_paths(f"{folder}/{unit}.json", unit)):
             window = (table.budget("max", unit, out_port, out_index) - table.budget("max", unit, in_port, in_index) - shift) * PERIOD
             through_checked += 1
@@ -303,7 +305,7 @@ def main():
 
     print(f"budgets: {checked} net bits and {through_checked} paths through units checked, "
           f"gated units {' '.join(sorted(gated))}, "
-          f"gate insertion {constants['gate_min']:.3f} to {constants['gate_max']:.3f} of the period")
+          f"gated clock pins {constants['gate_min']:.3f} to {constants['gate_max']:.3f} of the period from the ungated ones")
     for (start, end, check), text in failures.items():
         print(f"  {check} {start}" + (f" -> {end}: {text}" if end else ""))
     if failures:

@@ -1,7 +1,14 @@
-# Insertion delay of the top-level clock gate against the budget table
+# The top-level clock gate against the budget table. The top-level clock
+# tree balances the unit clock pins, and an ungated unit's branch carries a
+# chain of clock buffers in place of the gate, as many as match the gate's
+# insertion delay at the slow corner. The gate and that chain then differ by
+# how their delays track from corner to corner, and that difference must lie
+# within gate_min and gate_max at both corners.
 set out $::env(BUDGET_OUT)
 set period 15.625
 set lib_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib
+set buffer sg13g2_buf_16
+set stages_max 12
 
 set constants {}
 set table [open $::env(STN_BUDGETS) r]
@@ -15,9 +22,21 @@ close $table
 set load [dict get $constants gate_load_pf]
 set clock_slew [dict get $constants clock_slew_ns]
 
+# The gate, and beside it chains of one to stages_max buffers, each driving
+# the same load
 set probe [open $out/gate_probe.v w]
-puts $probe "module stn_gate_probe (input i_clk, input i_en, output o_clk);"
+puts $probe "module stn_gate_probe (input i_clk, input i_en, output o_clk,"
+puts $probe "    output \[$stages_max:1\] o_chain);"
 puts $probe "  sg13g2_lgcp_1 u_gate (.CLK(i_clk), .GATE(i_en), .GCLK(o_clk));"
+for {set stages 1} {$stages <= $stages_max} {incr stages} {
+  set from i_clk
+  for {set stage 1} {$stage < $stages} {incr stage} {
+    puts $probe "  wire w${stages}_$stage;"
+    puts $probe "  $buffer u_buf${stages}_$stage (.A($from), .X(w${stages}_$stage));"
+    set from w${stages}_$stage
+  }
+  puts $probe "  $buffer u_buf${stages}_$stages (.A($from), .X(o_chain\[$stages\]));"
+}
 puts $probe "endmodule"
 close $probe
 
@@ -27,27 +46,49 @@ read_liberty -corner fast $lib_dir/sg13g2_stdcell_fast_1p32V_m40C.lib
 read_verilog $out/gate_probe.v
 link_design stn_gate_probe
 
-# The clock enters as data, so the gate's clock arc is timed as a path
+# The clock enters as data, so the clock arcs are timed as paths
 create_clock -name probe -period $period
 set_input_delay 0 -clock probe [get_ports {i_clk i_en}]
 set_input_transition $clock_slew [get_ports i_clk]
-set_output_delay 0 -clock probe [get_ports o_clk]
-set_load $load [get_ports o_clk]
+set_output_delay 0 -clock probe [all_outputs]
+set_load $load [all_outputs]
 
-proc gate_delay {corner min_max} {
-  set paths [find_timing_paths -from [get_ports i_clk] -to [get_ports o_clk] -path_delay $min_max -corner $corner]
+proc clock_delay {output corner min_max} {
+  set paths [find_timing_paths -from [get_ports i_clk] -to [get_ports $output] -path_delay $min_max -corner $corner]
   if {[llength $paths] == 0} {
-    error "no path through the clock gate at the $corner corner"
+    error "no clock path to $output at the $corner corner"
   }
   return [sta::time_sta_ui [[lindex $paths 0] data_arrival_time]]
 }
 
-set slow [gate_delay slow max]
-set fast [gate_delay fast min]
+set gate_slow [clock_delay o_clk slow max]
+set best 0
+set best_error inf
+for {set stages 1} {$stages <= $stages_max} {incr stages} {
+  set error [expr {abs([clock_delay "o_chain\[$stages\]" slow max] - $gate_slow)}]
+  if {$error < $best_error} {
+    set best $stages
+    set best_error $error
+  }
+}
+if {$best == $stages_max} {
+  error "no chain of up to $stages_max $buffer matches the gate's [format %.3f $gate_slow] ns"
+}
+
 set limit_max [expr {[dict get $constants gate_max] * $period}]
 set limit_min [expr {[dict get $constants gate_min] * $period}]
-puts [format "gate: insertion %.3f ns slow, %.3f ns fast, %.3f pF load; budget %.3f to %.3f ns" \
-  $slow $fast $load $limit_min $limit_max]
-if {$slow > $limit_max || $fast < $limit_min} {
-  error "clock gate insertion delay outside its budget"
+set failed 0
+foreach corner {slow fast} {
+  # The gate at its latest against the chain at its earliest, and the other way round
+  set late [expr {[clock_delay o_clk $corner max] - [clock_delay "o_chain\[$best\]" $corner min]}]
+  set early [expr {[clock_delay o_clk $corner min] - [clock_delay "o_chain\[$best\]" $corner max]}]
+  puts [format "gate: %s corner, gate %.3f ns, %d x %s %.3f ns, gated pin %.3f to %.3f ns from the ungated ones" \
+    $corner [clock_delay o_clk $corner max] $best $buffer [clock_delay "o_chain\[$best\]" $corner max] $early $late]
+  if {$late > $limit_max || $early < $limit_min} {
+    set failed 1
+  }
+}
+puts [format "gate: budget %.3f to %.3f ns at %.3f pF" $limit_min $limit_max $load]
+if {$failed} {
+  error "clock gate against its balancing chain outside its budget"
 }

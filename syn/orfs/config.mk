@@ -85,13 +85,12 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
 
-# Without the repair after global routing, the repair after clock-tree
-# synthesis is the last one, and with the padding it left -0.01 ns on the
-# path from u_esd.stage_r to o_acc_metric_wr. It therefore aims 0.3 ns past
-# zero for stn_siso, to cover what routing adds.
-ifeq ($(STN_TOP),stn_siso)
-export SETUP_SLACK_MARGIN = 0.3
-endif
+# The hold repair inserts delay cells only where a path keeps this much setup
+# slack. With no margin it filled input paths of stn_dma, stn_stop and
+# stn_ratedm up to zero slack on the estimated wires, and routing took them
+# 0.2 to 1.0 ns below. stn_siso, whose last repair is the one after clock-tree
+# synthesis, needs it for the same reason on every path.
+export SETUP_SLACK_MARGIN = 0.4
 
 # The routed hold slack at SRAM macro inputs fell 0.26 ns (stn_csr) and
 # 0.46 ns (stn_siso) below the estimate of the last hold repair. These two
