@@ -1,9 +1,10 @@
 # The top-level clock gate against the budget table. The top-level clock
-# tree balances the unit clock pins, and an ungated unit's branch carries a
-# chain of clock buffers in place of the gate, as many as match the gate's
-# insertion delay at the slow corner. The gate and that chain then differ by
-# how their delays track from corner to corner, and that difference must lie
-# within gate_min and gate_max at both corners.
+# tree balances the unit clock pins. A gated branch ends in the gate and one
+# clock buffer, which gives the unit the same clock slew as an ungated branch,
+# and an ungated branch carries a chain of those buffers, as many as match the
+# gated branch at the slow corner. The two then differ by how their delays
+# track from corner to corner, and that must lie within gate_min and gate_max
+# at both corners.
 set out $::env(BUDGET_OUT)
 set period 15.625
 set lib_dir $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib
@@ -22,12 +23,14 @@ close $table
 set load [dict get $constants gate_load_pf]
 set clock_slew [dict get $constants clock_slew_ns]
 
-# The gate, and beside it chains of one to stages_max buffers, each driving
-# the same load
+# The gated branch, and beside it chains of one to stages_max buffers, each
+# driving the same load
 set probe [open $out/gate_probe.v w]
 puts $probe "module stn_gate_probe (input i_clk, input i_en, output o_clk,"
 puts $probe "    output \[$stages_max:1\] o_chain);"
-puts $probe "  sg13g2_lgcp_1 u_gate (.CLK(i_clk), .GATE(i_en), .GCLK(o_clk));"
+puts $probe "  wire gated;"
+puts $probe "  sg13g2_lgcp_1 u_gate (.CLK(i_clk), .GATE(i_en), .GCLK(gated));"
+puts $probe "  $buffer u_root (.A(gated), .X(o_clk));"
 for {set stages 1} {$stages <= $stages_max} {incr stages} {
   set from i_clk
   for {set stage 1} {$stage < $stages} {incr stage} {
@@ -72,7 +75,7 @@ for {set stages 1} {$stages <= $stages_max} {incr stages} {
   }
 }
 if {$best == $stages_max} {
-  error "no chain of up to $stages_max $buffer matches the gate's [format %.3f $gate_slow] ns"
+  error "no chain of up to $stages_max $buffer matches the gated branch's [format %.3f $gate_slow] ns"
 }
 
 set limit_max [expr {[dict get $constants gate_max] * $period}]
@@ -82,7 +85,7 @@ foreach corner {slow fast} {
   # The gate at its latest against the chain at its earliest, and the other way round
   set late [expr {[clock_delay o_clk $corner max] - [clock_delay "o_chain\[$best\]" $corner min]}]
   set early [expr {[clock_delay o_clk $corner min] - [clock_delay "o_chain\[$best\]" $corner max]}]
-  puts [format "gate: %s corner, gate %.3f ns, %d x %s %.3f ns, gated pin %.3f to %.3f ns from the ungated ones" \
+  puts [format "gate: %s corner, gate and buffer %.3f ns, %d x %s %.3f ns, gated pin %.3f to %.3f ns from the ungated ones" \
     $corner [clock_delay o_clk $corner max] $best $buffer [clock_delay "o_chain\[$best\]" $corner max] $early $late]
   if {$late > $limit_max || $early < $limit_min} {
     set failed 1
@@ -90,5 +93,5 @@ foreach corner {slow fast} {
 }
 puts [format "gate: budget %.3f to %.3f ns at %.3f pF" $limit_min $limit_max $load]
 if {$failed} {
-  error "clock gate against its balancing chain outside its budget"
+  error "gated clock branch against its balancing chain outside its budget"
 }
