@@ -116,37 +116,48 @@ edge at the unit clock pins:
      - settle by 0.33 (``i_rst_n`` by 0.13), change from 0.03
      - 5.156 ns (2.031 ns) and 0.469 ns
    * - unit outputs wired to block outputs
-     - settle by 0.67, held for 0.05
-     - 5.156 ns and -0.781 ns
+     - settle by 0.67, held for 0.075
+     - 5.156 ns and -1.172 ns
    * - other unit outputs
-     - settle by the row of the port, held for 0.05
-     - ``1 - row`` of the period and -0.781 ns
+     - settle by the row of the port, held for 0.075
+     - ``1 - row`` of the period and -1.172 ns
    * - other unit inputs
-     - settle by the row of the port, change from 0.03
-     - ``row`` of the period and 0.469 ns
+     - settle by the row of the port, change from 0.055
+     - ``row`` of the period and 0.859 ns
    * - the engine strobes of ``i_acc`` of ``stn_sched``
      - change from -0.02
      - -0.313 ns (bits 6 to 29, which pass a top-level flop and AND gate)
 
-The top-level clock tree must reach every unit clock pin and clock-gate input
-within 0.02 of the period (``skew``), which every hold budget leaves free, and
-every net leaves 0.03 (``hop``) of its setup to the top-level wiring and that
-skew. The hold budgets sit near what a unit's own clock tree gives at the fast
-corner (0.55 to 0.67 ns of insertion delay in ``stn_dma``), to avoid delay
-cells on input paths that then fail setup. The reset must settle by 0.10 of
+The top-level clock tree must balance every unit clock pin, gated or not,
+and every top-level flop to within 0.02 of the period (``skew``), which every
+hold budget leaves free, and every net leaves 0.03 (``hop``) of its setup to
+the top-level wiring and that skew.
+
+An input of a unit between units may change 0.055 of the period (0.859 ns)
+after the edge, which is about what the unit's own clock tree and the flow's
+0.2 ns hold margin need at the fast corner (0.5 to 0.9 ns of insertion
+delay), so the hold repair seldom pads an input cone. A driver holds its
+outputs for 0.075 of the period instead, and meets that with delay cells on
+its output paths, one chain for each port. A delay cell inside an input cone
+is shared by the short paths of many input bits and lands on the long ones
+too, which is how the layouts with inputs that assumed a change at 0.03 failed
+setup. The hold repair also leaves 0.4 ns of setup slack on every path it
+pads (``SETUP_SLACK_MARGIN``). The reset must settle by 0.10 of
 the period at the block port (interface note, section "Ports"), because every
 unit gates its valid and ready outputs with it, and those gated outputs start
 several chains through units.
 
 ``stn_siso``, ``stn_ratedm`` and ``stn_enc`` sit behind
-``sg13g2_lgcp_1`` clock gates in ``stn_top``, so their edge comes later by the
-insertion delay of the gate, which the table bounds by 0.00 and 0.06 of the
-period (``gate_min``, ``gate_max``). Their port delays are moved to their own
-clock pin. An input's maximum delay drops by ``gate_min`` and its minimum by
-``gate_max``, and an output's maximum delay grows by ``gate_max`` and its
-minimum by ``gate_min``. One value serves both corners, so the hold of these
-units is repaired against the slow corner's gate delay at the fast corner as
-well.
+``sg13g2_lgcp_1`` clock gates in ``stn_top``. The top-level tree balances the
+gate's insertion delay: a gated branch ends in the gate and one
+``sg13g2_buf_16``, and an ungated branch carries as many ``sg13g2_buf_16`` as
+match it at the slow corner. The two branches then differ by how their delays
+track between the corners, which the table bounds by -0.005 and 0.005 of the
+period (``gate_min``, ``gate_max``). The port delays of a gated unit are moved
+to its own clock pin. An input's maximum delay drops by ``gate_min`` and its
+minimum by ``gate_max``, and an output's maximum delay grows by ``gate_max``
+and its minimum by ``gate_min``, so a path through a gated unit loses the
+0.01 between the two.
 
 ``make budgets`` checks the table against the design:
 
@@ -163,18 +174,20 @@ well.
 * It flattens each unit and finds every input bit that reaches an output bit
   without a register, through an asynchronous RAM read among others, and
   fails when the unit's two rows leave such a path less than 1.5 ns
-  (``through_min_ns``, after the gate shift of a gated unit). Each unit signs
+  (``through_min_ns``, after the gate spread of a gated unit). Each unit signs
   off its own paths between its rows, so the rows of a chain of such paths
   add up to one period across all the units it crosses.
 * It fails when a unit, clock gate or top-level flop is clocked by anything
   but the block clock or, for a unit, a clock gate, and when the gated units
   are not the ones the table names.
-* ``syn/budgets_gate.tcl`` times the clock gate in OpenSTA with 0.1 pF on its
-  output and a 0.5 ns clock slew, and fails when its delay leaves the table's
-  bounds (0.705 ns at the slow corner and 0.283 ns at the fast one, against
-  0.938 ns). The unit flow sees an ideal clock edge at its pin, and the 0.64 ns
-  slew of the gate's output makes the first buffer of the unit's clock tree
-  about 0.2 ns slower, which the 0.23 ns left to ``gate_max`` covers.
+* ``syn/budgets_gate.tcl`` times in OpenSTA the gated branch and chains of
+  one to twelve ``sg13g2_buf_16``, each with 0.1 pF on its output and a
+  0.5 ns clock slew at its input, picks the chain that matches the gated
+  branch at the slow corner, and fails when the gated branch less that chain
+  leaves the table's bounds at either corner. Three buffers match (0.505 ns
+  against 0.514 ns), and the gated pin lies -0.030 to 0.034 ns from the
+  ungated ones at the slow corner and -0.017 to 0.005 ns at the fast one,
+  against 0.078 ns.
 
 The check runs in ``make elab`` and before every ``make pnr``,
 ``make pnr-signoff`` and ``make pnr-ports``. The longest chains through units

@@ -195,7 +195,10 @@ module stn_sched_decode
   // EVENTS
   assign verdict_ends = verdict_valid_r && (verdict_stop_r != STOP_NONE);
   assign fault = i_qpp_collision || i_llr_hold_overflow;
-  assign ending = verdict_ends || fault || fault_r;
+  // A fault ends the half-iteration from its register, a cycle after it is seen. Taken straight
+  // from the inputs, the fault flags of stn_qpp and stn_llrmem would start a path through this
+  // unit and stn_stop and back again that one period cannot hold.
+  assign ending = verdict_ends || fault_r;
 
   assign reading = (state_r == DEC_RUN) && live_r && (rd_left_r != '0);
   assign out_fire = live_r && i_siso_out_valid[0];
