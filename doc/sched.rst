@@ -248,7 +248,11 @@ register is empty, and passes to the output stage.
 
 A QPP bank collision or an extrinsic holding-register overflow aborts the
 running half-iteration in the same way and ends the job with
-``STATUS_COLLISION``. The stage still waits for the verdicts of finished
+``STATUS_COLLISION``. The fault is registered first and acts in the next
+cycle, so the fault flags of ``stn_qpp`` and ``stn_llrmem`` end at a register
+of this unit instead of starting a path through it, ``stn_stop`` and back. In
+the cycle between, the stage may still allocate, start or finish a
+half-iteration, which the abort then handles like any other. The stage still waits for the verdicts of finished
 half-iterations. If one of them stops the job, its buffer belongs to the
 output stage, which reads it out and drops it so the buffer is released.
 Neither fault can happen with a pair that passed ``stn_qpp_check``, and both

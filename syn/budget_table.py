@@ -64,6 +64,7 @@ def main():
     table = Table(table_path)
     constants = table.constants
     margin = constants["port_margin_ns"] / PERIOD
+    through_margin = margin + constants["through_hold_ns"] / PERIOD
     hop = constants["hop"]
     glue = constants["glue_max"]
     gated = netlist.gated_units()
@@ -149,7 +150,7 @@ def main():
                 delay = worst(to_output, node)
                 value = 0.0 if delay is None else delay / PERIOD + margin + late_pin(unit)
                 for source, delay in inputs_of[node]:
-                    value = max(value, earliest(source) + delay / PERIOD + margin + late_pin(unit) - early_pin(unit))
+                    value = max(value, earliest(source) + delay / PERIOD + through_margin + late_pin(unit) - early_pin(unit))
             else:
                 value = max((earliest(source) + depth * glue for source, depth in drivers[node]), default=0.0) + hop
             early[node] = value
@@ -171,7 +172,7 @@ def main():
                 if delay is not None:
                     value = min(value, 1.0 - delay / PERIOD - macro_hold - margin + early_pin(unit))
                 for end, delay in outputs_of[node]:
-                    value = min(value, latest(end) - delay / PERIOD - margin - late_pin(unit) + early_pin(unit))
+                    value = min(value, latest(end) - delay / PERIOD - through_margin - late_pin(unit) + early_pin(unit))
             late[node] = value
         return late[node]
 
