@@ -173,7 +173,7 @@ and its minimum by ``gate_min``, so a path through a gated unit loses the
   of the period (``glue_setup``).
 * It flattens each unit and finds every input bit that reaches an output bit
   without a register, through an asynchronous RAM read among others, and
-  fails when the unit's two rows leave such a path less than 1.5 ns
+  fails when the unit's two rows leave such a path less than 2.0 ns
   (``through_min_ns``, after the gate spread of a gated unit). Each unit signs
   off its own paths between its rows, so the rows of a chain of such paths
   add up to one period across all the units it crosses.
@@ -207,10 +207,15 @@ setup time of the register or macro, at the slow corner with an ideal clock. The
 ``syn/budget_table.py`` finds for each port the earliest time its drivers and
 the paths inside its unit allow and the latest time its receivers allow, with
 1.7 ns of setup slack on every port path (``port_margin_ns``, less up to
-16 ps where the rows are rounded to 0.001 of the period) and 3.0 ns more on
+16 ps where the rows are rounded to 0.001 of the period), 3.0 ns more on
 every input path into an SRAM macro for the delay cells that meet the
-macro's hold time (``macro_hold_ns``) and ``hop`` on every net, and
-gives the port the middle of that window. A bus whose bits come from several
+macro's hold time (``macro_hold_ns``), 0.8 ns more on every path through a
+unit (``through_hold_ns``) and ``hop`` on every net, and gives the port the
+middle of that window. A path through a unit needs delay cells of its own,
+because its output must hold 0.02 of the period longer than its input is
+assumed to, with the flow's 0.2 ns hold margin on top, which is one or two
+``sg13g2_dlygate4sd3_1`` of about 0.65 ns each at the slow corner, less the
+path's own delay. A bus whose bits come from several
 units (``i_acc`` of ``stn_sched``) gets a row per source. The rows of
 ``stn_siso`` come from the middle engine that is laid out, so the tail input
 of engine 3 (``i_tail``, registered in ``stn_siso_tail``) has a row that no

@@ -65,6 +65,7 @@ def main():
     constants = table.constants
     margin = constants["port_margin_ns"] / PERIOD
     through_margin = margin + constants["through_hold_ns"] / PERIOD
+    output_margin = margin + constants["output_hold_ns"] / PERIOD
     hop = constants["hop"]
     glue = constants["glue_max"]
     gated = netlist.gated_units()
@@ -148,7 +149,7 @@ def main():
                 value = row(node)
             elif port.startswith("o_"):
                 delay = worst(to_output, node)
-                value = 0.0 if delay is None else delay / PERIOD + margin + late_pin(unit)
+                value = 0.0 if delay is None else delay / PERIOD + output_margin + late_pin(unit)
                 for source, delay in inputs_of[node]:
                     value = max(value, earliest(source) + delay / PERIOD + through_margin + late_pin(unit) - early_pin(unit))
             else:
