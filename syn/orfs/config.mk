@@ -109,6 +109,15 @@ endif
 ifeq ($(STN_TOP),stn_siso)
 export STN_MACRO_HOLD_UNCERTAINTY = 0.5
 endif
+
+# The estimate after clock-tree synthesis put the clock of the output
+# registers of stn_siso 1.09 ns after its pin at the fast corner, and routing
+# 0.54 ns, so outputs that the repair had left with 0.2 ns of hold slack
+# routed with -0.38 ns. That repair is the last one of stn_siso, so it aims
+# 0.6 ns further on the outputs. corners.tcl takes it out again.
+ifeq ($(STN_TOP),stn_siso)
+export STN_OUTPUT_HOLD_MARGIN = 0.6
+endif
 ifeq ($(STN_TOP),stn_csr)
 export STN_MACRO_HOLD_UNCERTAINTY = 0.4
 endif
@@ -135,6 +144,13 @@ endif
 ifneq ($(filter $(STN_TOP),stn_llrmem stn_siso stn_dma),)
 export SLEW_MARGIN = 30
 export CAP_MARGIN = 20
+endif
+
+# stn_siso, without a repair after global routing, still routed two address
+# pins of a state-metric macro at 0.66 ns against 0.595 ns, so it aims 50%
+# under the slew limit.
+ifeq ($(STN_TOP),stn_siso)
+export SLEW_MARGIN = 50
 endif
 
 # With these margins the routed stn_llrmem still had 0.07 pF on a read-data

@@ -5,6 +5,7 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 stn_drop_macro_hold_uncertainty
 
 # Signed off against the budget table as it is now
+unset -nocomplain ::env(STN_OUTPUT_HOLD_MARGIN)
 source [file join [file dirname $::env(SDC_FILE)] port_budgets.tcl]
 
 proc worst_slack {scene min_max} {

@@ -69,6 +69,12 @@ foreach port $inputs {
   set_input_delay -max [expr {($late - $gate_min) * $clk_period}] -clock clk $port
   set_input_delay -min [expr {($early - $gate_max) * $clk_period}] -clock clk $port
 }
+# A unit whose last hold repair runs on estimated wires may ask it for more
+# hold on its outputs than the table does. The corner report takes it out.
+set output_hold_margin 0.0
+if {[info exists ::env(STN_OUTPUT_HOLD_MARGIN)]} {
+  set output_hold_margin $::env(STN_OUTPUT_HOLD_MARGIN)
+}
 foreach port [all_outputs] {
   lassign [stn_port_bit $port] name index
   set late [stn_budget $budget_rows max $design $name $index]
@@ -78,5 +84,5 @@ foreach port [all_outputs] {
     set early $hold
   }
   set_output_delay -max [expr {(1.0 - $late + $gate_max) * $clk_period}] -clock clk $port
-  set_output_delay -min [expr {-($early - $gate_min) * $clk_period}] -clock clk $port
+  set_output_delay -min [expr {-($early - $gate_min) * $clk_period - $output_hold_margin}] -clock clk $port
 }
