@@ -210,8 +210,11 @@ the paths inside its unit allow and the latest time its receivers allow, with
 16 ps where the rows are rounded to 0.001 of the period), 3.0 ns more on
 every input path into an SRAM macro for the delay cells that meet the
 macro's hold time (``macro_hold_ns``), 0.8 ns more on every path through a
-unit (``through_hold_ns``) and ``hop`` on every net, and gives the port the
-middle of that window. A path through a unit needs delay cells of its own,
+unit (``through_hold_ns``), 0.5 ns more on every path from a register to an
+output (``output_hold_ns``) and ``hop`` on every net, and gives the port the
+middle of that window. A register, the clock tree and an output buffer hold
+an output for about 1.0 ns at the fast corner, so most outputs take a delay
+cell for the 0.075 of the period they must hold. A path through a unit needs delay cells of its own,
 because its output must hold 0.02 of the period longer than its input is
 assumed to, with the flow's 0.2 ns hold margin on top, which is one or two
 ``sg13g2_dlygate4sd3_1`` of about 0.65 ns each at the slow corner, less the
@@ -297,7 +300,14 @@ matter are:
 * ``SYNTH_HDL_FRONTEND = slang`` and ``SYNTH_ARGS = -noabc``,
 * ``CORNERS = slow fast``, so setup is repaired and reported at 1.08 V, 125 C
   and hold at 1.32 V, -40 C (the macros at -55 C),
-* ``HOLD_SLACK_MARGIN = 0.2``,
+* ``HOLD_SLACK_MARGIN = 0.2``, and ``SETUP_SLACK_MARGIN = 0.4``, below which
+  the hold repair puts no delay cell on a path, because the repair with no
+  setup margin filled input paths of ``stn_dma``, ``stn_stop`` and
+  ``stn_ratedm`` to zero setup slack on the estimated wires and routing took
+  them 0.2 to 1.0 ns below. ``stn_sched`` takes 0.2 ns, because its
+  registered outputs at the head of the chain through ``stn_stop`` and back
+  (``o_stop_hi_h``, ``o_stop_hd_valid``) need a delay cell for their hold
+  and have 0.7 to 1.0 ns of setup slack after clock-tree synthesis,
 * every SRAM macro with a bit mask and the plain 64-word two-port macros
   offered through ``ADDITIONAL_LEFS``, ``ADDITIONAL_GDS`` and the three
   ``ADDITIONAL_*_LIBS``, of which only the instantiated ones are placed,
@@ -309,9 +319,13 @@ matter are:
 * ``SKIP_INCREMENTAL_REPAIR = 1`` for ``stn_siso`` alone. Its first run
   stopped in the repair after global routing with GRT-0183 (heap underflow in
   the 3D maze router of OpenROAD), so this unit keeps the repair after clock
-  tree synthesis and is signed off after routing like the others. That repair
-  aims 0.3 ns past zero (``SETUP_SLACK_MARGIN``) for this unit, to cover what
-  routing adds,
+  tree synthesis and is signed off after routing like the others. The
+  estimate of that repair put the clock of the output registers 1.09 ns after
+  the unit's pin at the fast corner, where routing gave 0.54 ns, so outputs
+  left with 0.2 ns of hold slack routed with -0.38 ns. The repair therefore
+  asks for 0.6 ns more hold on every output of this unit
+  (``STN_OUTPUT_HOLD_MARGIN``, which ``syn/orfs/corners.tcl`` takes out
+  again before sign-off),
 * a hold uncertainty at the clock pins of every SRAM macro of ``stn_siso``
   (0.5 ns) and ``stn_csr`` (0.4 ns), set by ``STN_MACRO_HOLD_UNCERTAINTY``
   in ``syn/orfs/constraint.sdc``. The hold repairs then aim that much further
@@ -358,7 +372,9 @@ matter are:
   the capacitance limit, and so does ``stn_dma``, whose routed read buffers
   had eight read-data outputs over the limit. ``stn_csr`` takes the same capacitance margin,
   without the slew margin, because its third layout had 0.08 pF on two
-  read-data outputs of its ring macro.
+  read-data outputs of its ring macro. ``stn_siso``, without a repair after
+  global routing, still routed two address inputs of a state-metric macro at
+  0.66 ns, so it aims 50% under the slew limit.
 
 Without padding, the detailed router started with thousands of Metal2 shorts
 and spacing faults at the pins of abutting cells (about one a net in

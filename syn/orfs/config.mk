@@ -53,11 +53,11 @@ export PDN_TCL = $(STN_ROOT)/syn/orfs/pdn.tcl
 export PLACE_DENSITY_LB_ADDON = 0.15
 export TNS_END_PERCENT = 100
 
-# The repair after global routing of stn_siso stops in the router with GRT-0183
-# (heap underflow in the 3D maze route, an OpenROAD fault), so that unit keeps
-# the repair after clock-tree synthesis only and is signed off after routing
-# like every other unit
-ifeq ($(STN_TOP),stn_siso)
+# The repair after global routing of stn_siso and stn_llrmem stops in the
+# router with GRT-0183 (heap underflow in the 3D maze route, an OpenROAD
+# fault), so these units keep the repair after clock-tree synthesis only and
+# are signed off after routing like every other unit
+ifneq ($(filter $(STN_TOP),stn_siso stn_llrmem),)
 export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
@@ -113,9 +113,9 @@ endif
 # The estimate after clock-tree synthesis put the clock of the output
 # registers of stn_siso 1.09 ns after its pin at the fast corner, and routing
 # 0.54 ns, so outputs that the repair had left with 0.2 ns of hold slack
-# routed with -0.38 ns. That repair is the last one of stn_siso, so it aims
-# 0.6 ns further on the outputs. corners.tcl takes it out again.
-ifeq ($(STN_TOP),stn_siso)
+# routed with -0.38 ns. Where that repair is the last one, it aims 0.6 ns
+# further on the outputs. corners.tcl takes it out again.
+ifneq ($(filter $(STN_TOP),stn_siso stn_llrmem),)
 export STN_OUTPUT_HOLD_MARGIN = 0.6
 endif
 ifeq ($(STN_TOP),stn_csr)
