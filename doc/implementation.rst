@@ -191,9 +191,9 @@ and its minimum by ``gate_min``, so a path through a gated unit loses the
 
 The check runs in ``make elab`` and before every ``make pnr``,
 ``make pnr-signoff`` and ``make pnr-ports``. The longest chains through units
-run from the decode faults of ``stn_qpp`` and ``stn_llrmem`` through
-``stn_sched`` to the sign-stability verdict of ``stn_stop`` and back through
-``stn_sched`` to the buffer allocation of ``stn_stop``, and from the reset
+run from the hard-decision write strobe of ``stn_sched`` through the
+sign-stability look-ahead of ``stn_stop`` and back through ``stn_sched`` to
+the buffer allocation of ``stn_stop``, and from the reset
 through the ready outputs of ``stn_dma`` and ``stn_sched`` to the decoded-bit
 stream of ``stn_stop``.
 
@@ -258,7 +258,7 @@ the cells.
 Layout
 ------
 
-The block has 331,992 cells, far past the 40,000 cells above which the block
+The block has 331,924 cells, far past the 40,000 cells above which the block
 may be laid out unit by unit, so ``make pnr`` lays out one unit at a time.
 ``UNIT`` names the unit and ``NUM_CORES`` the threads of the flow.
 
@@ -427,9 +427,8 @@ Results
 -------
 
 The synthesis and timing rows come from one ``make synth`` and one ``make
-timing`` run on the current RTL and constraints. Synthesis ran with two units at a time
-(``SYN_JOBS=2``) at ``nice -n 10`` on an 8-core machine beside three
-layouts.
+timing`` run on the current RTL and constraints. Synthesis ran with every unit at
+once at ``nice -n 10`` on an 8-core machine beside three layouts.
 
 .. list-table::
    :header-rows: 1
@@ -439,7 +438,7 @@ layouts.
      - Value
      - Measured by
    * - ``stn_top`` standard cells
-     - 331,992
+     - 331,924
      - ``make synth``
    * - ``stn_top`` flip-flops
      - 63,201
@@ -450,8 +449,8 @@ layouts.
    * - ``stn_top`` area, cells and macros
      - 5.85 and 4.52 mm\ :sup:`2`
      - ``make synth``
-   * - ``make synth`` wall time, two units at a time
-     - 2.2 min
+   * - ``make synth`` wall time
+     - 2.5 min
      - ``make synth``
    * - ``stn_top`` worst setup slack at the slow corner, before layout
      - 3.913 ns, no failing endpoint
@@ -460,7 +459,7 @@ layouts.
      - 8.861 and 8.479 ns
      - ``make timing``
    * - ``make timing`` wall time
-     - 0.4 min
+     - 0.7 min
      - ``make timing``
    * - ``stn_top`` maximum slew and capacitance violations, before layout
      - 288 and 0
@@ -1432,16 +1431,16 @@ machine, so the model's values are carried to Icarus through files.
        windows, none wrong, PASS
      - ``make gls-test``
    * - Icarus build and run of the reset test
-     - 0.4 min (3.5 GB) and 0.4 min (1.3 GB)
+     - 0.4 min (3.5 GB) and 0.5 min (1.3 GB)
      - ``make gls-reset``
    * - Icarus build and run of the netlist test
-     - 0.4 min (3.5 GB) and 11.4 min (1.4 GB)
+     - 0.4 min (3.5 GB) and 16.9 min (1.4 GB)
      - ``make gls-test``
 
 These rows come from ``make gls`` on the netlist of that same RTL, run at
 ``nice -n 10`` right after ``make synth`` and ``make timing``, beside three
-layouts that kept the 8 cores at a load of 8 to 20. The replay ran at about
-26 cycles a second, and the whole target took 14 minutes. ``make gls``
+layouts that kept the 8 cores busy. The replay ran at about
+18 cycles a second, and the whole target took 23 minutes. ``make gls``
 starts from the netlist of ``make synth`` and the built top-level testbench,
 and rebuilds them first when they are out of date.
 
