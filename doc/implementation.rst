@@ -316,14 +316,15 @@ matter are:
   0.5``) so that all nine macros fit on its top and bottom edges,
 * filler cells without decap cells, because the decap cells break rule M1.b
   of the KLayout deck,
-* ``SKIP_INCREMENTAL_REPAIR = 1`` for ``stn_siso`` alone. Its first run
-  stopped in the repair after global routing with GRT-0183 (heap underflow in
-  the 3D maze router of OpenROAD), so this unit keeps the repair after clock
-  tree synthesis and is signed off after routing like the others. The
-  estimate of that repair put the clock of the output registers 1.09 ns after
-  the unit's pin at the fast corner, where routing gave 0.54 ns, so outputs
+* ``SKIP_INCREMENTAL_REPAIR = 1`` for ``stn_siso`` and ``stn_llrmem``. Their
+  runs stopped in the repair after global routing with GRT-0183 (heap
+  underflow in the 3D maze router of OpenROAD), so these units keep the
+  repair after clock-tree synthesis and are signed off after routing like
+  the others. The
+  estimate of that repair put the clock of the output registers of
+  ``stn_siso`` 1.09 ns after the unit's pin at the fast corner, where routing gave 0.54 ns, so outputs
   left with 0.2 ns of hold slack routed with -0.38 ns. The repair therefore
-  asks for 0.6 ns more hold on every output of this unit
+  asks for 0.6 ns more hold on every output of both units
   (``STN_OUTPUT_HOLD_MARGIN``, which ``syn/orfs/corners.tcl`` takes out
   again before sign-off),
 * a hold uncertainty at the clock pins of every SRAM macro of ``stn_siso``
@@ -372,9 +373,12 @@ matter are:
   the capacitance limit, and so does ``stn_dma``, whose routed read buffers
   had eight read-data outputs over the limit. ``stn_csr`` takes the same capacitance margin,
   without the slew margin, because its third layout had 0.08 pF on two
-  read-data outputs of its ring macro. ``stn_siso``, without a repair after
-  global routing, still routed two address inputs of a state-metric macro at
-  0.66 ns, so it aims 50% under the slew limit.
+  read-data outputs of its ring macro. ``stn_siso`` and ``stn_llrmem``,
+  without a repair after global routing, run ``repair_design`` again after
+  the hold repair of clock-tree synthesis (``POST_CTS_TCL`` set to
+  ``syn/orfs/post_cts.tcl``), because the hold repair does not check slew,
+  and ``stn_siso`` routed two address inputs of a state-metric macro at
+  0.66 ns, each driven by one of its delay cells.
 
 Without padding, the detailed router started with thousands of Metal2 shorts
 and spacing faults at the pins of abutting cells (about one a net in
@@ -501,8 +505,8 @@ Layout results
 
 The first table gives the worst setup slack in ns of each kind of port path,
 from ``make pnr-ports UNIT=<unit>`` on the current RTL with the current budget
-table, at the slow corner with an ideal clock. Every unit was checked before
-its layout started.
+table, at the slow corner with an ideal clock. No unit has a port path under
+1.5 ns.
 
 .. list-table::
    :header-rows: 1
@@ -514,49 +518,49 @@ its layout started.
      - Input to output
      - Paths under 1.5 ns
    * - ``stn_siso``
-     - 4.685
-     - 3.853
+     - 4.318
+     - 4.447
      - none
      - 0
    * - ``stn_llrmem``
      - 4.575
-     - 1.962
-     - 2.203
+     - 4.625
+     - 2.588
      - 0
    * - ``stn_dma``
-     - 3.330
-     - 4.582
-     - 3.370
+     - 3.501
+     - 4.191
+     - 2.979
      - 0
    * - ``stn_stop``
-     - 1.927
-     - 5.267
-     - 1.700
+     - 1.880
+     - 5.111
+     - 2.499
      - 0
    * - ``stn_csr``
-     - 5.626
-     - 6.374
-     - 5.480
+     - 5.267
+     - 6.671
+     - 5.699
      - 0
    * - ``stn_ratedm``
-     - 4.125
-     - 2.217
-     - 1.687
+     - 3.688
+     - 2.904
+     - 2.500
      - 0
    * - ``stn_sched``
-     - 3.357
-     - 3.374
-     - 1.693
+     - 2.154
+     - 2.402
+     - 2.492
      - 0
    * - ``stn_qpp``
-     - 2.934
-     - 1.947
+     - 3.762
+     - 3.791
      - none
      - 0
    * - ``stn_enc``
-     - 5.478
-     - 3.344
-     - 1.700
+     - 5.041
+     - 4.031
+     - 2.497
      - 0
 
 Layouts under the port budgets

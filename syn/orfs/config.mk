@@ -146,11 +146,12 @@ export SLEW_MARGIN = 30
 export CAP_MARGIN = 20
 endif
 
-# stn_siso, without a repair after global routing, still routed two address
-# pins of a state-metric macro at 0.66 ns against 0.595 ns, so it aims 50%
-# under the slew limit.
-ifeq ($(STN_TOP),stn_siso)
-export SLEW_MARGIN = 50
+# stn_siso, without a repair after global routing, routed two address pins of
+# a state-metric macro at 0.66 ns against 0.595 ns, each driven by a delay
+# cell of the hold repair. The units without that repair run repair_design
+# again after the hold repair of clock-tree synthesis.
+ifneq ($(filter $(STN_TOP),stn_siso stn_llrmem),)
+export POST_CTS_TCL = $(STN_ROOT)/syn/orfs/post_cts.tcl
 endif
 
 # With these margins the routed stn_llrmem still had 0.07 pF on a read-data
