@@ -320,13 +320,16 @@ matter are:
   runs stopped in the repair after global routing with GRT-0183 (heap
   underflow in the 3D maze router of OpenROAD), so these units keep the
   repair after clock-tree synthesis and are signed off after routing like
-  the others. The
-  estimate of that repair put the clock of the output registers of
-  ``stn_siso`` 1.09 ns after the unit's pin at the fast corner, where routing gave 0.54 ns, so outputs
-  left with 0.2 ns of hold slack routed with -0.38 ns. The repair therefore
-  asks for 0.6 ns more hold on every output of both units
-  (``STN_OUTPUT_HOLD_MARGIN``, which ``syn/orfs/corners.tcl`` takes out
-  again before sign-off),
+  the others,
+* ``STN_OUTPUT_HOLD_MARGIN = 0.6`` for every unit, which asks the hold
+  repairs for 0.6 ns more hold on every output and which
+  ``syn/orfs/corners.tcl`` takes out again before sign-off. The estimated
+  parasitics of both repairs put the clock of a unit's registers later than
+  the routed parasitics do, at the fast corner 1.09 ns against 0.54 ns at an
+  output register of ``stn_siso`` after clock-tree synthesis, so outputs left
+  with 0.2 ns of hold slack routed with -0.38 ns, and outputs of ``stn_dma``
+  and ``stn_sched`` with 0.12 and 0.06 ns after global routing routed with
+  -0.41 and -0.24 ns,
 * a hold uncertainty at the clock pins of every SRAM macro of ``stn_siso``
   (0.5 ns) and ``stn_csr`` (0.4 ns), set by ``STN_MACRO_HOLD_UNCERTAINTY``
   in ``syn/orfs/constraint.sdc``. The hold repairs then aim that much further

@@ -110,14 +110,14 @@ ifeq ($(STN_TOP),stn_siso)
 export STN_MACRO_HOLD_UNCERTAINTY = 0.5
 endif
 
-# The estimate after clock-tree synthesis put the clock of the output
-# registers of stn_siso 1.09 ns after its pin at the fast corner, and routing
-# 0.54 ns, so outputs that the repair had left with 0.2 ns of hold slack
-# routed with -0.38 ns. Where that repair is the last one, it aims 0.6 ns
-# further on the outputs. corners.tcl takes it out again.
-ifneq ($(filter $(STN_TOP),stn_siso stn_llrmem),)
+# The estimated parasitics of both hold repairs put the clock of a unit's
+# registers later than the routed parasitics do: at the fast corner 1.09
+# against 0.54 ns at an output register of stn_siso after clock-tree
+# synthesis, and hold slack of 0.12 and 0.06 ns after global routing became
+# -0.41 ns in stn_dma and -0.24 ns in stn_sched after detailed routing, all
+# on register-to-output paths. The repairs therefore aim 0.6 ns further on
+# every output. corners.tcl takes it out again.
 export STN_OUTPUT_HOLD_MARGIN = 0.6
-endif
 ifeq ($(STN_TOP),stn_csr)
 export STN_MACRO_HOLD_UNCERTAINTY = 0.4
 endif
