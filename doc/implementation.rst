@@ -336,8 +336,9 @@ matter are:
   past zero at the macro inputs alone. ``syn/orfs/corners.tcl`` removes it
   again, so sign-off on the routed parasitics asks for zero slack like every
   other endpoint (see "Hold at the macro inputs" below),
-* ``CORE_MARGIN = 25`` for ``stn_dma`` and ``stn_ratedm``, whose many pins
-  left Metal3 spacing faults against the power ring at the default margin,
+* ``CORE_MARGIN = 25`` for ``stn_dma``, ``stn_ratedm`` and ``stn_stop``,
+  whose many pins left Metal3 spacing faults against the power ring at the
+  default margin,
 * no antenna repair after global routing for ``stn_csr``
   (``MAX_REPAIR_ANTENNAS_ITER_GRT`` empty), because that repair stopped in the
   router with GRT-0183 on its first run, so the unit repairs antennas after

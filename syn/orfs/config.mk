@@ -41,8 +41,10 @@ export CORE_UTILIZATION = 35
 # every Metal1 rail, and a Metal3 pin in line with a rail has no way past it.
 # The first routed stn_dma, with 991 ports, kept 50 such spacing faults
 # through every router iteration. It and stn_ratedm, whose placed pins had 55
-# in line with a rail on the east edge alone, leave 25 um around the core.
-ifneq ($(filter $(STN_TOP),stn_dma stn_ratedm),)
+# in line with a rail on the east edge alone, leave 25 um around the core, and
+# so does stn_stop, whose router spent 22 iterations on eight such faults
+# between o_out_data pins and the ring.
+ifneq ($(filter $(STN_TOP),stn_dma stn_ratedm stn_stop),)
 export CORE_MARGIN = 25
 endif
 export CORE_ASPECT_RATIO = 1

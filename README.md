@@ -35,9 +35,11 @@ read burst is on ARVALID, as the interface note defines it, and resets its
 result status, buffer flag and sequencing fields. `stn_csr` is split into
 `stn_csr`, `stn_csr_desc` and `stn_csr_axil`, resets its read path and no
 longer compares halting jobs, because at most one job halts dispatch before
-`RESUME`. `stn_stop_reader` resets its position and job fields. The port
-budgets of the layout units now meet on every net between units (`make
-budgets`), and no unit passes a layout under them yet (known issues). The block
+`RESUME`. `stn_stop_reader` resets its position and job fields. `stn_sched` ends a
+half-iteration on a QPP bank collision or a holding-register overflow one
+cycle after the fault is flagged. The port budgets of the layout units meet
+on every net between units and on every path through a unit (`make
+budgets`), and the units are laid out under them (measured results). The block
 misses both energy targets (mean iterations and the saving of early state
 decision), and its other open points are the known issues below.
 
@@ -136,8 +138,8 @@ takes 2 to 15 minutes, depending on the load of the machine).
 | line and branch coverage of the RTL | 100.0% and 100.0% | at least 90% | `make coverage` |
 | mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
 | worst setup slack of the block at the slow corner before layout, and of the forward and backward ACS loops | 3.91 ns, 8.86 and 8.48 ns | at least 0 | `make timing` |
-| port budgets: nets between units and block ports, and paths through units | 4,680 net bits and 478 paths, none over budget, and the clock gate 0.705 ns at the slow corner | every net and path within its budget, gate within 0.938 ns | `make budgets` |
-| worst slack of a port path, every unit after the flow's synthesis, with the port budgets | 1.687 ns (`stn_ratedm`, `i_llr_done` to `o_llr_abort`) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
+| port budgets: nets between units and block ports, and paths through units | 4,680 net bits and 454 paths, none over budget; a gated clock pin -0.030 to 0.034 ns from the ungated ones | every net and path within its budget, gated pins within 0.078 ns | `make budgets` |
+| worst slack of a port path, every unit after the flow's synthesis, with the port budgets | 1.880 ns (`stn_stop`, `i_alloc` to `buf_state_r`) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
 | netlist from X: every control output known after reset, and the replay of test `gls` against the model | pass, and pass with 17,910 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
 
 Layouts by `make pnr UNIT=<unit>` (`stn_esd` inside `stn_siso`) under the
@@ -187,7 +189,7 @@ The energy rows count forward-metric and boundary-metric accesses together
 | The netlist replay runs no AXI error on the LLR read, decoded-bit write or encoder streams and no block above K = 512. | It checks what its jobs reach, and a K = 6,144 job would add about 12 minutes. | implementation note, "Netlist tests" |
 | The netlist test replays the inputs of the class-based testbench instead of running it. | A Verilator build of the netlist did not finish its front end in 43 minutes. | implementation note, "Netlist tests" |
 | No unit passes `make pnr` under the current port budgets: `stn_dma`, `stn_stop` and `stn_ratedm` fail setup by 0.20 to 0.97 ns and two of them hold, and the six other units have no layout under them, so release 1.1 is not marked. | The hold repair fills input paths with delay cells that then fail setup, and a path through a gated unit must hold 1.25 ns at the fast corner, because one port delay serves both corners. | implementation note, "Layouts under the port budgets" |
-| The port budgets assume a top-level clock tree that reaches every unit clock pin and clock-gate input within 0.02 of the period, clock gates with at most 0.1 pF of load, and 0.03 of the period for the wiring of every net. | No top-level layout exists, and the units are laid out alone. | implementation note, "Constraints" |
+| The port budgets assume a top-level clock tree that balances every unit clock pin and top-level flop to within 0.02 of the period, with clock buffers on the ungated branches in place of the engines' clock gates, and 0.03 of the period for the wiring of every net. | No top-level layout exists, and the units are laid out alone. | implementation note, "Constraints" |
 | `stn_siso` is laid out, and its port rows measured, as a middle engine, so the tail input of engine 3 has a row that no measured path backs. | One engine is laid out for all four. | implementation note, "Constraints" |
 | Two mutants are waived, and the removal of the neighbour-beta held flag of `stn_siso` is not proved. | The reasons are in `dv/mutants/waivers.tsv`, and the removal rests on simulation and an assertion. | mutant note, "Rows that left the table" |
 | At a read and write latency of 64 cycles the loads miss their budgets by 17 and 21 cycles. | Nothing inside a load hides its first read and last write response. | test plan, "Throughput with a slow memory" |
