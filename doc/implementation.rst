@@ -94,8 +94,9 @@ Constraints
 
 ``syn/orfs/constraint.sdc`` is the one constraint file of OpenSTA and of
 every layout unit. It sets the 15.625 ns clock on ``i_clk``, drives every
-input with ``sg13g2_buf_4``, loads every output with 10 fF and has no timing
-exception. ``syn/orfs/port_budgets.tcl`` sets the port delays from the budget
+input with ``sg13g2_buf_4`` and loads every output with 10 fF. Sign-off has
+no timing exception, and the layout flow has one, the output hold margin
+below. ``syn/orfs/port_budgets.tcl`` sets the port delays from the budget
 table ``syn/orfs/budgets.tsv``, in fractions of the period after the clock
 edge at the unit clock pins:
 
@@ -322,8 +323,12 @@ matter are:
   repair after clock-tree synthesis and are signed off after routing like
   the others,
 * ``STN_OUTPUT_HOLD_MARGIN = 0.6`` for every unit, which asks the hold
-  repairs for 0.6 ns more hold on every output and which
-  ``syn/orfs/corners.tcl`` takes out again before sign-off. The estimated
+  repairs for 0.6 ns more hold on every path from a register to an output (a
+  ``set_min_delay`` from every register to every output in
+  ``syn/orfs/port_budgets.tcl``). Paths from inputs to outputs keep the
+  table's hold, because they have no clock. ``syn/orfs/corners.tcl`` removes
+  the exception before sign-off and fails if any path delay exception is
+  left. The estimated
   parasitics of both repairs put the clock of a unit's registers later than
   the routed parasitics do, at the fast corner 1.09 ns against 0.54 ns at an
   output register of ``stn_siso`` after clock-tree synthesis, so outputs left

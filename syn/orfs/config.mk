@@ -118,7 +118,8 @@ endif
 # synthesis, and hold slack of 0.12 and 0.06 ns after global routing became
 # -0.41 ns in stn_dma and -0.24 ns in stn_sched after detailed routing, all
 # on register-to-output paths. The repairs therefore aim 0.6 ns further on
-# every output. corners.tcl takes it out again.
+# every path from a register to an output (port_budgets.tcl). corners.tcl
+# takes it out again.
 export STN_OUTPUT_HOLD_MARGIN = 0.6
 ifeq ($(STN_TOP),stn_csr)
 export STN_MACRO_HOLD_UNCERTAINTY = 0.4

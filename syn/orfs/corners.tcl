@@ -4,9 +4,19 @@ load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 stn_drop_macro_hold_uncertainty
 
-# Signed off against the budget table as it is now
+# Signed off against the budget table as it is now, without the output hold
+# margin of the repairs
 unset -nocomplain ::env(STN_OUTPUT_HOLD_MARGIN)
+unset_path_exceptions -hold -from [all_registers] -to [all_outputs]
 source [file join [file dirname $::env(SDC_FILE)] port_budgets.tcl]
+set constraints [file join $::env(REPORTS_DIR) corners.sdc]
+write_sdc -no_timestamp $constraints
+set channel [open $constraints r]
+set exceptions [regexp -all -line {^set_(min|max)_delay} [read $channel]]
+close $channel
+if {$exceptions > 0} {
+  error "$exceptions path delay exceptions left in the sign-off constraints"
+}
 
 proc worst_slack {scene min_max} {
   set ends [find_timing_paths -path_delay $min_max -scenes $scene -sort_by_slack]

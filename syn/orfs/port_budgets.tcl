@@ -69,12 +69,6 @@ foreach port $inputs {
   set_input_delay -max [expr {($late - $gate_min) * $clk_period}] -clock clk $port
   set_input_delay -min [expr {($early - $gate_max) * $clk_period}] -clock clk $port
 }
-# A unit whose last hold repair runs on estimated wires may ask it for more
-# hold on its outputs than the table does. The corner report takes it out.
-set output_hold_margin 0.0
-if {[info exists ::env(STN_OUTPUT_HOLD_MARGIN)]} {
-  set output_hold_margin $::env(STN_OUTPUT_HOLD_MARGIN)
-}
 foreach port [all_outputs] {
   lassign [stn_port_bit $port] name index
   set late [stn_budget $budget_rows max $design $name $index]
@@ -84,5 +78,14 @@ foreach port [all_outputs] {
     set early $hold
   }
   set_output_delay -max [expr {(1.0 - $late + $gate_max) * $clk_period}] -clock clk $port
-  set_output_delay -min [expr {-($early - $gate_min) * $clk_period - $output_hold_margin}] -clock clk $port
+  set_output_delay -min [expr {-($early - $gate_min) * $clk_period}] -clock clk $port
+}
+
+# The hold repairs may be asked for more hold on the paths from registers to
+# outputs than the table asks, because their estimated parasitics put the
+# clock of the registers later than routing does. Paths from inputs to
+# outputs have no clock and keep the table's hold. The corner report takes
+# the exception out again.
+if {[info exists ::env(STN_OUTPUT_HOLD_MARGIN)] && [llength [all_outputs]] > 0} {
+  set_min_delay -from [all_registers] -to [all_outputs] $::env(STN_OUTPUT_HOLD_MARGIN)
 }
