@@ -576,17 +576,24 @@ Layouts under the port budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each row below is the output of ``syn/pnr_report.py`` at the end of ``make
-pnr UNIT=<unit>`` on the current RTL and the current budget table. Slack is
-in ns, at 15.625 ns, after routing with the extracted parasitics. Setup is
-the worst setup slack and hold the worst hold slack at each corner. The slew
-and capacitance columns count the pins over the library limits after
-routing.
+pnr UNIT=<unit>`` on the current RTL and the current budget table, at the
+commit given. The commits after a3d9b80 change the settings of other units
+and the form of the output hold margin, from a larger hold on every output to
+a minimum delay from the registers, which differs only on paths from inputs
+to outputs, and ``stn_siso`` has none. ``make pnr-signoff`` signed off the
+``stn_siso`` row again with the current tree. The ``stn_dma`` row is its run
+at commit db61e0f, where the margin applied to every output, because its run
+at the current commit was ended for lack of time. Slack is in ns, at 15.625 ns,
+after routing with the extracted parasitics. Setup is the worst setup slack
+and hold the worst hold slack at each corner. The slew and capacitance
+columns count the pins over the library limits after routing.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 13 13 10 10 12 10 18
+   :widths: 13 9 12 12 9 8 11 8 18
 
    * - ``UNIT``
+     - Commit
      - Setup slow, fast
      - Hold slow, fast
      - Unrouted, DRC
@@ -594,54 +601,149 @@ routing.
      - Cells, macros
      - Utilization
      - Result
-   * - ``stn_dma``
-     - -0.202, 2.819
-     - 0.237, -0.033
+   * - ``stn_siso``
+     - a3d9b80
+     - 1.066, 3.127
+     - 0.309, 0.141
      - 0, 0
      - 0, 0
-     - 42,823, 4
-     - 38%
-     - fail, 46 min with three threads
-   * - ``stn_stop``
-     - -0.529, 1.619
-     - 0.460, 0.067
-     - 0, 0
-     - 0, 0
-     - 81,917, 0
-     - 29%
-     - fail, 1 h 21 min with three threads
+     - 36,146, 9
+     - 36%
+     - pass, 55 min with three threads
    * - ``stn_ratedm``
-     - -0.968, 1.269
-     - 0.456, -0.532
+     - 1de3302
+     - 0.804, 2.051
+     - 0.457, 0.083
      - 0, 0
      - 0, 0
-     - 46,098, 0
-     - 31%
-     - fail, 1 h 7 min with two threads
+     - 44,722, 0
+     - 30%
+     - pass, 1 h 25 min with two threads
+   * - ``stn_stop``
+     - 1de3302
+     - 1.067, 2.349
+     - 0.461, -0.058
+     - 0, 0
+     - 0, 0
+     - 81,576, 0
+     - 29%
+     - fail, 1 h 32 min with three threads
+   * - ``stn_dma``
+     - db61e0f
+     - 1.095, 2.710
+     - 0.145, -0.116
+     - 0, 0
+     - 0, 1
+     - 43,101, 4
+     - 38%
+     - fail, 1 h 12 min with three threads
+   * - ``stn_sched``
+     - 1de3302
+     - 0.362, 1.741
+     - 0.457, -0.387
+     - 0, 0
+     - 0, 0
+     - 34,220, 0
+     - 50%
+     - fail, 1 h 45 min with three threads
+   * - ``stn_llrmem``
+     - 1de3302
+     - 0.462, 2.269
+     - 0.146, -0.061
+     - 0, 0
+     - 5, 0
+     - 11,935, 56
+     - 37%
+     - fail, 41 min with three threads
+   * - ``stn_qpp``
+     - 1de3302
+     - 0.649, 2.619
+     - 0.462, 0.081
+     - 0, 0
+     - 0, 0
+     - 23,200, 0
+     - 36%
+     - pass, 50 min with three threads
+   * - ``stn_enc``
+     - 1de3302
+     - 0.801, 2.053
+     - 0.090, 0.059
+     - 0, 0
+     - 0, 0
+     - 16,753, 3
+     - 39%
+     - pass, 38 min with two threads
 
-Every unit fails on paths from its input ports. The worst setup paths start
-at ``i_rd_cmd_bytes[19]`` of ``stn_dma`` (to ``deliver_left_r[13]`` of the
-second read stream), ``i_hi_done`` of ``stn_stop`` (to ``head[0]``) and
-``i_sb_rd_data[6]`` of ``stn_ratedm`` (to ``u_sbread.byte_r[146]``), and
-each carries delay cells from the hold repair (50, 36 and 52
-``sg13g2_dlygate4sd3_1`` on the worst paths of the reports). The hold failure
-of ``stn_ratedm`` is its path from ``i_llr_done`` to ``o_llr_abort``, whose
-input may change 0.03 of the period after the edge less the 0.06 of the
-clock-gate shift while its output must hold for 0.05, so the path needs
-about 1.25 ns of delay at the fast corner. ``stn_siso``, ``stn_sched`` and
-``stn_qpp`` were started under the same table and ended before their global
-routes, and ``stn_csr``, ``stn_enc`` and ``stn_llrmem`` have no layout under
-it.
+``stn_siso``, ``stn_ratedm``, ``stn_qpp`` and ``stn_enc`` pass.
+``stn_stop``, ``stn_llrmem``, ``stn_dma`` and ``stn_sched`` meet setup and
+fail hold at the fast corner on outputs:
 
-The first layouts under the budgets used the table of commit 80b6b56, whose
-inputs assumed a change 0.02 of the period after the edge and whose outputs
-were held for 0.02. The two that finished failed setup on an input path that
-the hold repair had filled with delay cells: ``stn_dma`` by 0.437 ns from
-``i_rd_cmd_bytes[17]`` (twelve delay cells, hold slack 0.116 and 0.044 ns)
-and ``stn_llrmem`` by 0.687 ns from ``i_ld1_valid[3]`` to a word-1 macro
-(seven delay cells, hold slack 0.380 and 0.150 ns). Neither had an unrouted
-net, a router violation, or a slew or capacitance violation. The table now
-assumes 0.03 and holds 0.05 (section "Constraints").
+* ``stn_stop`` by 0.058 ns on ``o_acc_hard_wr[3]`` and 0.020 ns on
+  ``o_verdict_crc[1]``.
+* ``stn_llrmem`` by 0.061 ns on ``o_acc_extr_wr[4]``, with five slew faults
+  of up to 0.71 ns against 0.60 ns at enable and address inputs of word-2
+  and word-1 macros.
+* ``stn_dma`` by 0.116 ns on ``o_wr_ready[2]``, which also has a path from
+  ``i_rst_n``, and one capacitance fault (0.07 pF on ``B_DOUT[13]`` of a
+  read-buffer macro, against 0.064 pF).
+* ``stn_sched`` by 0.387 ns on ``o_stop_hi_h[0]`` and on the other outputs
+  that start the chain through ``stn_stop`` and back (``o_stop_hi_h``,
+  ``o_stop_hd_changed``, ``o_stop_hi_buf``, ``o_stop_sign_count``). Their
+  rows ask them to settle by about 0.2 of the period, and after routing they
+  keep 0.5 to 1.0 ns of setup slack at the slow corner, less than the delay
+  cells they need. Its run at commit d3ed029, with the output margin on every
+  output, failed by 0.241 ns on ``o_stop_hi_h[1]``.
+
+``stn_csr`` has no layout under the current budgets.
+
+The estimated parasitics of the hold repairs put the clock of a unit's
+registers 0.55 to 0.6 ns later than routing does at the fast corner, which
+the output hold margin makes up for where the output has setup room. A
+project parasitics file whose clock wires match the routed ones would take
+the place of that margin. Hold rows of their own for the nets of the chain
+between ``stn_sched`` and ``stn_stop``, with the inputs of ``stn_stop``
+taking the delay cells, would give the outputs of ``stn_sched`` room.
+
+Runs under the budgets that did not pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are the record of how the budgets and settings above were
+reached. None of them counts as sign-off.
+
+* Table of commit 80b6b56 (inputs assumed to change 0.02 of the period
+  after the edge, outputs held 0.02): ``stn_dma`` failed setup by 0.437 ns
+  on a path from ``i_rd_cmd_bytes[17]``, and ``stn_llrmem`` by 0.687 ns on a
+  path from ``i_ld1_valid[3]`` to a word-1 macro, both filled with delay cells
+  of the hold repair.
+* Table of commit 1be4ef1 (0.03 and 0.05, a gated clock pin 0.00 to 0.06 of
+  the period late): ``stn_dma`` -0.202 ns setup and -0.033 ns hold,
+  ``stn_stop`` -0.529 ns setup and ``stn_ratedm`` -0.968 ns setup and
+  -0.532 ns hold. The worst setup paths started at input ports and carried
+  12, 9 and 12 delay cells, placed inside input cones that short and long
+  paths share. The hold failure of ``stn_ratedm`` was its path from
+  ``i_llr_done`` to ``o_llr_abort``, charged with the whole 0.06 of the gate
+  range.
+* The first runs with inputs at 0.055 and outputs held 0.075 (commits
+  a858d5c to d3ed029): ``stn_llrmem`` missed setup by 0.61 ns after clock-tree
+  synthesis on ``o_hold_overflow``, whose row of 0.143 was shorter than the
+  unit's 2.02 ns clock tree, because that flag started the path through
+  ``stn_sched``, ``stn_stop`` and back. The fault register of ``stn_sched``
+  and the room for hold delay cells on paths through units and from
+  registers to outputs came from these runs. ``stn_siso`` routed with
+  -0.375 ns of hold on 172 outputs and two slew faults at macro address
+  pins, ``stn_sched`` with -0.241 ns of hold on ``o_stop_hi_h``, and
+  ``stn_dma`` (commit 3f87889) with -0.411 ns on ``o_rd_data``. Those
+  outputs had passed the estimate of the last hold repair, which put the
+  clock 0.55 to 0.6 ns later than routing did. ``stn_llrmem`` stopped in
+  its repair after global routing with GRT-0183.
+* With the output hold margin on every output (commit db61e0f),
+  ``stn_ratedm`` routed with -0.222 ns of hold on ``o_llr_abort`` and
+  ``stn_dma`` with -0.116 ns on ``o_wr_ready[2]`` and one capacitance
+  violation (0.07 pF on a read-data output of a read-buffer macro, against
+  0.064 pF). Both outputs also have paths from inputs, which the margin had
+  asked for 0.6 ns of delay they could not take, so the repair left the
+  register paths of those outputs short as well. The margin is now a
+  minimum delay from the registers alone.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
@@ -650,8 +752,9 @@ The rows below were signed off with 30% of the period on each side of every
 unit port, which did not meet on the nets between units, so they no longer
 count as sign-off. They are kept as the record of those runs. The row of
 ``stn_stop`` is on the RTL of release 1.0, the rows of ``stn_llrmem`` and
-``stn_qpp`` are on RTL whose read-port registers were renamed since, and the
-other rows are on the current RTL (section "Layouts after release 1.0").
+``stn_qpp`` are on RTL whose read-port registers were renamed since, the row
+of ``stn_sched`` is on RTL before its fault register, and the other rows are
+on the current RTL (section "Layouts after release 1.0").
 
 .. list-table::
    :header-rows: 1

@@ -1973,10 +1973,10 @@ CI run
 
 ``.ci/run`` runs ``make -j8 lint test elab coverage formal mutants``. Its
 latest run was on a clean clone with an empty ``HOME``, on an eight-core
-machine with three layouts beside it, at the commit that added the
-clock-gate note to the implementation note. Every target passed, including
-the 37 mutant rows, in about 37 minutes. The commits after it change the
-budget table, the ``syn/`` scripts and the documents. ``make elab``, the only
-CI target they reach, then passed on a clean clone of the final tree, and the
-whole command was not run again.
+machine with three layouts beside it, at the commit that gave ``stn_stop``
+its 25 um core margin, which holds the current RTL, tests and budget table.
+Every target passed, including the 37 mutant rows (33 killed, 2 proved
+equivalent, 2 waived), in 32 minutes. The commits after it change the
+layout settings, the constraint scripts of the layout flow and the
+documents, which no CI target reads.
 

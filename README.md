@@ -39,7 +39,8 @@ longer compares halting jobs, because at most one job halts dispatch before
 half-iteration on a QPP bank collision or a holding-register overflow one
 cycle after the fault is flagged. The port budgets of the layout units meet
 on every net between units and on every path through a unit (`make
-budgets`), and the units are laid out under them (measured results). The block
+budgets`), and four of the nine units pass a layout under them (measured
+results, known issues). The block
 misses both energy targets (mean iterations and the saving of early state
 decision), and its other open points are the known issues below.
 
@@ -143,19 +144,24 @@ takes 2 to 15 minutes, depending on the load of the machine).
 | netlist from X: every control output known after reset, and the replay of test `gls` against the model | pass, and pass with 17,910 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
 
 Layouts by `make pnr UNIT=<unit>` (`stn_esd` inside `stn_siso`) under the
-current port budgets, slack in ns at the slow and fast corners after routing.
-The paths between units are checked by `make budgets` on the budget table
-that every unit is signed off with, and no run times the assembled block
-after layout. The units not listed have no layout under the current budgets.
-Their earlier layouts, with 30% of the period on each side of every unit
-port, are in the implementation note (section "Layout results") and no
+current port budgets, slack in ns at the slow and fast corners after routing,
+at the commit named (implementation note, section "Layouts under the port
+budgets"). The paths between units are checked by `make budgets` on the
+budget table that every unit is signed off with, and no run times the
+assembled block after layout. `stn_csr` has no layout under these budgets.
+Earlier layouts, with 30% of the period on each side of every unit port, no
 longer count as sign-off.
 
-| unit | setup slack | hold slack | unrouted, router, slew, cap | result |
-| --- | --- | --- | --- | --- |
-| `stn_dma` | -0.202, 2.819 | 0.237, -0.033 | 0, 0, 0, 0 | fails |
-| `stn_stop` | -0.529, 1.619 | 0.460, 0.067 | 0, 0, 0, 0 | fails |
-| `stn_ratedm` | -0.968, 1.269 | 0.456, -0.532 | 0, 0, 0, 0 | fails |
+| unit | commit | setup slack | hold slack | unrouted, router, slew, cap | result |
+| --- | --- | --- | --- | --- | --- |
+| `stn_siso` | a3d9b80 | 1.066, 3.127 | 0.309, 0.141 | 0, 0, 0, 0 | passes |
+| `stn_ratedm` | 1de3302 | 0.804, 2.051 | 0.457, 0.083 | 0, 0, 0, 0 | passes |
+| `stn_stop` | 1de3302 | 1.067, 2.349 | 0.461, -0.058 | 0, 0, 0, 0 | fails |
+| `stn_dma` | db61e0f | 1.095, 2.710 | 0.145, -0.116 | 0, 0, 0, 1 | fails |
+| `stn_sched` | 1de3302 | 0.362, 1.741 | 0.457, -0.387 | 0, 0, 0, 0 | fails |
+| `stn_llrmem` | 1de3302 | 0.462, 2.269 | 0.146, -0.061 | 0, 0, 5, 0 | fails |
+| `stn_qpp` | 1de3302 | 0.649, 2.619 | 0.462, 0.081 | 0, 0, 0, 0 | passes |
+| `stn_enc` | 1de3302 | 0.801, 2.053 | 0.090, 0.059 | 0, 0, 0, 0 | passes |
 
 The energy rows count forward-metric and boundary-metric accesses together
 (accuracy note, sections "Saving under each stop rule" and "Energy run").
@@ -188,7 +194,8 @@ The energy rows count forward-metric and boundary-metric accesses together
 | The netlist test runs early state decision at T = 60, and its CRC job reads back 3 decided-state words. | T = 80, S = 4 decided no stage in the first 50 K = 512 channels of its draw. | implementation note, "Netlist tests" |
 | The netlist replay runs no AXI error on the LLR read, decoded-bit write or encoder streams and no block above K = 512. | It checks what its jobs reach, and a K = 6,144 job would add about 12 minutes. | implementation note, "Netlist tests" |
 | The netlist test replays the inputs of the class-based testbench instead of running it. | A Verilator build of the netlist did not finish its front end in 43 minutes. | implementation note, "Netlist tests" |
-| No unit passes `make pnr` under the current port budgets: `stn_dma`, `stn_stop` and `stn_ratedm` fail setup by 0.20 to 0.97 ns and two of them hold, and the six other units have no layout under them, so release 1.1 is not marked. | The hold repair fills input paths with delay cells that then fail setup, and a path through a gated unit must hold 1.25 ns at the fast corner, because one port delay serves both corners. | implementation note, "Layouts under the port budgets" |
+| `stn_stop`, `stn_llrmem`, `stn_dma` and `stn_sched` fail `make pnr` on hold at the fast corner, by 0.058, 0.061, 0.116 and 0.241 ns in their best runs, with setup met (`stn_llrmem` also with five macro-pin slew faults, `stn_dma` with one capacitance fault), and `stn_csr` has no layout under the current budgets, so release 1.1 is not marked. | The hold repairs work on an estimate that puts the clock 0.55 to 0.6 ns later than routing does, and outputs with little setup room, such as those of `stn_sched` that start the chain through `stn_stop` and back, cannot take the delay cells they need. | implementation note, "Layouts under the port budgets" |
+| The hold repairs are asked for 0.6 ns more hold on every path from a register to an output than the budget table asks. | The flow's estimated parasitics put the clock of a unit's registers 0.55 to 0.6 ns later than routing at the fast corner, and no project parasitics file corrects them. | implementation note, "Layout" |
 | The port budgets assume a top-level clock tree that balances every unit clock pin and top-level flop to within 0.02 of the period, with clock buffers on the ungated branches in place of the engines' clock gates, and 0.03 of the period for the wiring of every net. | No top-level layout exists, and the units are laid out alone. | implementation note, "Constraints" |
 | `stn_siso` is laid out, and its port rows measured, as a middle engine, so the tail input of engine 3 has a row that no measured path backs. | One engine is laid out for all four. | implementation note, "Constraints" |
 | Two mutants are waived, and the removal of the neighbour-beta held flag of `stn_siso` is not proved. | The reasons are in `dv/mutants/waivers.tsv`, and the removal rests on simulation and an assertion. | mutant note, "Rows that left the table" |
