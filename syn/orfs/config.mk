@@ -119,8 +119,13 @@ endif
 # -0.41 ns in stn_dma and -0.24 ns in stn_sched after detailed routing, all
 # on register-to-output paths. The repairs therefore aim 0.6 ns further on
 # every path from a register to an output (port_budgets.tcl). corners.tcl
-# takes it out again.
+# takes it out again. With 0.6 ns, stn_stop, stn_llrmem and stn_dma still
+# routed 0.06 to 0.12 ns short of hold on such paths, so they aim 0.9 ns
+# further, and so do stn_csr and stn_sched.
 export STN_OUTPUT_HOLD_MARGIN = 0.6
+ifneq ($(filter $(STN_TOP),stn_stop stn_llrmem stn_dma stn_csr stn_sched),)
+export STN_OUTPUT_HOLD_MARGIN = 0.9
+endif
 ifeq ($(STN_TOP),stn_csr)
 export STN_MACRO_HOLD_UNCERTAINTY = 0.4
 endif
@@ -147,6 +152,13 @@ endif
 ifneq ($(filter $(STN_TOP),stn_llrmem stn_siso stn_dma),)
 export SLEW_MARGIN = 30
 export CAP_MARGIN = 20
+endif
+
+# stn_llrmem, also without that repair, routed five enable and address pins
+# of word-1 and word-2 macros at up to 0.71 ns with the repair aiming 30%
+# under the limit, so it aims 50% under.
+ifeq ($(STN_TOP),stn_llrmem)
+export SLEW_MARGIN = 50
 endif
 
 # stn_siso, without a repair after global routing, routed two address pins of
