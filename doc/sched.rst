@@ -190,10 +190,10 @@ estimates avoid division:
   follows the real memory latency without a per-system constant.
 * decode: at each half-iteration start, ``(2 L - h + 1) (W + 48)`` plus the
   last verdict (``K / 8 + 16`` with a CRC, 16 without), counted down by one
-  each cycle. ``L`` is the iteration limit. A half-iteration takes ``W + 49``
+  each cycle. ``L`` is the iteration limit. A half-iteration takes ``W + 50``
   cycles since the engines register their memory ports, so the estimate
-  falls short by at most ``2 L - h + 1`` cycles and the next load starts that
-  much early, which costs nothing.
+  falls short by at most ``2 (2 L - h + 1)`` cycles and the next load starts
+  that much early, which costs nothing.
 
 A decode that stops early drops out of the decoding state, so the next load
 starts at once. A loaded job enters the decode stage as soon as it is free.
@@ -225,14 +225,18 @@ cycle          action
                ``o``
 ``b``          barrier: all W outputs written, ``o_done`` seen, no read in
                flight and ``o_wr_idle``. ``i_hi_done`` with the buffer and
-               ``h``. The next buffer may be allocated in the same cycle.
+               ``h``. The next half-iteration allocates from ``b + 1``.
 ============== ===========================================================
 
 So half-iteration ``h + 1`` never reads before every extrinsic of ``h`` is in
 memory. After the barrier of ``h = 2 L`` no further half-iteration starts, and
 neither does one after a barrier at which ``stn_stop`` reports that the
 sign-stability rule will end the job (``o_sign_due``), because its result
-would only be dropped.
+would only be dropped. That report depends on the outputs of this unit in the
+barrier cycle, so it is registered there and acts from ``b + 1``. Taken into
+the allocation of cycle ``b``, it would make one path from the registers of
+this unit through ``stn_stop``, back through this unit and into ``stn_stop``
+again, which the port budgets cannot fit into one period.
 
 The verdicts of ``stn_stop`` are registered once. A stopping verdict names
 the output buffer and ends the job:
@@ -386,14 +390,14 @@ error, a load running under a decode, and every case of steps 8 to 10 (its
 ================================================ ===========================
 measurement (seeds 1 and 2)                      result
 ================================================ ===========================
-checks passed, failed                            22,179 and 22,180, 0
-``CYCLES``, K = 6,144, six iterations, no stop   23,103 to 23,205
+checks passed, failed                            22,130 and 22,148, 0
+``CYCLES``, K = 6,144, six iterations, no stop   23,033 to 23,213
                                                  (target 26,000)
-half-iteration, start to start, W = 1,536        1,585 = W + 49
+half-iteration, start to start, W = 1,536        1,586 = W + 50
                                                  (budget W + 64)
 half-iteration, first stage in to ``o_done``     1,580
-half-iteration, start to start, W = 10 and 256   39 and 305
-load of K = 6,144 with back-pressure             3,262 to 3,653 cycles
+half-iteration, start to start, W = 10 and 256   39 and 306
+load of K = 6,144 with back-pressure             3,208 to 3,623 cycles
 ================================================ ===========================
 
 For back-to-back K = 6,144 jobs the next load ends 80 to 110 cycles before the

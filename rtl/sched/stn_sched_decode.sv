@@ -150,6 +150,7 @@ module stn_sched_decode
   logic out_fire;
   logic barrier;
   logic another;
+  logic successor_r;  // the last finished half-iteration gets a successor
   logic buf_any;
   logic buf_pick;
   logic alloc;
@@ -204,7 +205,10 @@ module stn_sched_decode
   assign out_fire = live_r && i_siso_out_valid[0];
   assign barrier = (state_r == DEC_RUN) && (rd_left_r == '0) && (out_left_r == '0) &&
       siso_done_r && !wr_valid_r && i_llr_wr_idle && (inflight_r == '0);
-  // A half-iteration that the sign rule will end gets no successor, which would only be dropped
+  // A half-iteration that the sign rule will end gets no successor, which would only be dropped.
+  // The answer of stn_stop is registered at the barrier and acts in the allocation cycle after
+  // it. Taken straight into the allocation, it would start a path through this unit, stn_stop
+  // and back again, which one period cannot hold.
   assign another = (h_r != limit_h_r) && !i_stop_sign_due;
 
   assign buf_any = |i_stop_buf_free;
@@ -214,7 +218,7 @@ module stn_sched_decode
   assign abort = (state_r == DEC_RUN) && ending;
   assign abort_start = (state_r == DEC_START) && ending;
   assign start = (state_r == DEC_START) && !ending;
-  assign alloc = buf_any && !ending && ((state_r == DEC_ALLOC) || (barrier && another));
+  assign alloc = buf_any && !ending && (state_r == DEC_ALLOC) && successor_r;
 
   // CONTROL
   always_comb begin
@@ -233,6 +237,8 @@ module stn_sched_decode
       DEC_ALLOC: begin
         if (ending) begin
           state_nxt = DEC_DRAIN;
+        end else if (!successor_r) begin
+          state_nxt = DEC_WAIT;
         end else if (alloc) begin
           state_nxt = DEC_START;
         end
@@ -244,13 +250,7 @@ module stn_sched_decode
         if (ending) begin
           state_nxt = DEC_DRAIN;
         end else if (barrier) begin
-          if (!another) begin
-            state_nxt = DEC_WAIT;
-          end else if (alloc) begin
-            state_nxt = DEC_START;
-          end else begin
-            state_nxt = DEC_ALLOC;
-          end
+          state_nxt = DEC_ALLOC;
         end
       end
       DEC_WAIT: begin
@@ -287,6 +287,7 @@ module stn_sched_decode
       inflight_r    <= '0;
       pending_r     <= '0;
       fault_r       <= 1'b0;
+      successor_r   <= 1'b0;
       clk_en_r      <= 1'b0;
     end else begin
       state_r       <= state_nxt;
@@ -299,6 +300,12 @@ module stn_sched_decode
         fault_r <= 1'b0;
       end else if (state_r != DEC_IDLE && state_r != DEC_HANDOFF && fault) begin
         fault_r <= 1'b1;
+      end
+
+      if (take) begin
+        successor_r <= 1'b1;
+      end else if (barrier) begin
+        successor_r <= another;
       end
 
       if (alloc) begin
