@@ -94,14 +94,6 @@ endif
 # synthesis, needs it for the same reason on every path.
 export SETUP_SLACK_MARGIN = 0.4
 
-# The registered outputs of stn_sched that start the chain through stn_stop
-# and back (o_stop_hi_h, o_stop_hd_valid) need a delay cell for their hold and
-# have 0.7 to 1.0 ns of setup slack after clock-tree synthesis, so the hold
-# repair of that unit may take setup slack down to 0.2 ns.
-ifeq ($(STN_TOP),stn_sched)
-export SETUP_SLACK_MARGIN = 0.2
-endif
-
 # The routed hold slack at SRAM macro inputs fell 0.26 ns (stn_csr) and
 # 0.46 ns (stn_siso) below the estimate of the last hold repair. These two
 # units add a hold uncertainty at the macro clock pins (constraint.sdc), so
