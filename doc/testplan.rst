@@ -256,6 +256,21 @@ test                         finding checks
                                      (``stop_queue_full``, counted by the
                                      invariant checker). It fails there, as
                                      listed in the known issues
+``sign_successor``           ---     sign counts of 1 and 2 at limits of 2 to
+                                     8, CRC off or failing against another
+                                     generator, a K = 6,144 job, then a strong
+                                     K = 40 job that the model ends by the sign
+                                     rule before its limit, then K = 40 and a
+                                     random K, back to back, with write
+                                     back-pressure for the first half of the
+                                     completions. A half-iteration started
+                                     after a sign stop shows in DROPPED.
+                                     Preconditions: a third of the jobs end by
+                                     the sign rule before the limit
+                                     (``sign_stop_before_limit``), the planned
+                                     number of them behind a held K = 6,144
+                                     output (``sign_stop_behind_held_output``),
+                                     and one job runs to its limit
 ``reset_queue_full``         ---     reset during the decode of a K = 6,144 job
                                      with 16 jobs queued, a write and a read in
                                      the first cycle out of reset, every index,
@@ -1610,6 +1625,10 @@ cover point                                hit when
 ``crc_stop_odd_half``,                     a CRC stop on an odd and on an even
 ``crc_stop_even_half``                     half-iteration (either hard-decision
                                            buffer)
+``sign_stop_before_limit``                 a sign stop before the iteration limit,
+                                           counted by ``sign_successor``
+``sign_stop_behind_held_output``           the same while a K = 6,144 output holds
+                                           the other buffer under back-pressure
 ``esd_on``, ``esd_decided``                a job with early state decision, and one
                                            with decided stages
 ``esd_decided_first_half``                 stages decided in half-iteration 1

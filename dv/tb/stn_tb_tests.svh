@@ -39,6 +39,10 @@ class stn_tb_tests;
         stn_tb_stop_tests stop = new(env, jobs);
         stop.queue_full();
       end
+      "sign_successor": begin
+        stn_tb_stop_tests stop = new(env, jobs);
+        stop.sign_successor();
+      end
       "spec_cycles_ar_wait": begin
         stn_tb_cycles_tests cycles = new(env, jobs);
         cycles.ar_wait();
