@@ -192,11 +192,14 @@ and its minimum by ``gate_min``, so a path through a gated unit loses the
 
 The check runs in ``make elab`` and before every ``make pnr``,
 ``make pnr-signoff`` and ``make pnr-ports``. The longest chains through units
-run from the hard-decision write strobe of ``stn_sched`` through the
-sign-stability look-ahead of ``stn_stop`` and back through ``stn_sched`` to
-the buffer allocation of ``stn_stop``, and from the reset
-through the ready outputs of ``stn_dma`` and ``stn_sched`` to the decoded-bit
-stream of ``stn_stop``.
+run from the reset through the ready outputs of ``stn_dma`` and ``stn_sched``
+to the decoded-bit stream of ``stn_stop``, and from the hard-decision write
+strobe of ``stn_sched`` through the sign-stability look-ahead of
+``stn_stop`` to the register in ``stn_sched`` that holds its answer for the
+next allocation. That chain used to go on through ``stn_sched`` to the
+buffer allocation of ``stn_stop``, which left the outputs at its head about
+0.2 of the period to settle, too little for the delay cells of their hold
+(scheduler note, section "Half-iteration sequence").
 
 The rows of the unit ports between units are written by ``make
 budget-table``, which ends with ``make budgets``. It runs the flow's synthesis
@@ -305,10 +308,7 @@ matter are:
   the hold repair puts no delay cell on a path, because the repair with no
   setup margin filled input paths of ``stn_dma``, ``stn_stop`` and
   ``stn_ratedm`` to zero setup slack on the estimated wires and routing took
-  them 0.2 to 1.0 ns below. ``stn_sched`` takes 0.2 ns, because its
-  registered outputs at the head of the chain through ``stn_stop`` and back
-  (``o_stop_hi_h``, ``o_stop_hd_valid``) need a delay cell for their hold
-  and have 0.7 to 1.0 ns of setup slack after clock-tree synthesis,
+  them 0.2 to 1.0 ns below,
 * every SRAM macro with a bit mask and the plain 64-word two-port macros
   offered through ``ADDITIONAL_LEFS``, ``ADDITIONAL_GDS`` and the three
   ``ADDITIONAL_*_LIBS``, of which only the instantiated ones are placed,
@@ -322,10 +322,13 @@ matter are:
   underflow in the 3D maze router of OpenROAD), so these units keep the
   repair after clock-tree synthesis and are signed off after routing like
   the others,
-* ``STN_OUTPUT_HOLD_MARGIN = 0.6`` for every unit, which asks the hold
-  repairs for 0.6 ns more hold on every path from a register to an output (a
+* ``STN_OUTPUT_HOLD_MARGIN = 0.6``, which asks the hold repairs for 0.6 ns
+  more hold on every path from a register to an output (a
   ``set_min_delay`` from every register to every output in
-  ``syn/orfs/port_budgets.tcl``). Paths from inputs to outputs keep the
+  ``syn/orfs/port_budgets.tcl``), and 0.9 ns for ``stn_stop``,
+  ``stn_llrmem``, ``stn_dma``, ``stn_csr`` and ``stn_sched``, because with
+  0.6 ns the first three still routed 0.06 to 0.12 ns short of hold on such
+  paths. Paths from inputs to outputs keep the
   table's hold, because they have no clock. ``syn/orfs/corners.tcl`` removes
   the exception before sign-off and fails if any path delay exception is
   left. The estimated
@@ -387,7 +390,9 @@ matter are:
   the hold repair of clock-tree synthesis (``POST_CTS_TCL`` set to
   ``syn/orfs/post_cts.tcl``), because the hold repair does not check slew,
   and ``stn_siso`` routed two address inputs of a state-metric macro at
-  0.66 ns, each driven by one of its delay cells.
+  0.66 ns, each driven by one of its delay cells. ``stn_llrmem`` still routed five enable and address
+  inputs of word-1 and word-2 macros at up to 0.71 ns with these settings,
+  so its repairs aim 50% under the slew limit.
 
 Without padding, the detailed router started with thousands of Metal2 shorts
 and spacing faults at the pins of abutting cells (about one a net in
@@ -1562,7 +1567,7 @@ and rebuilds them first when they are out of date.
 
 The blocks of the replay are at most K = 512. A job at K = 6,144 with one
 iteration takes about 6,700 cycles (a load of 3,146, two half-iterations of
-1,585 and the output), so it would add about 7 minutes to the replay at the
+1,586 and the output), so it would add about 7 minutes to the replay at the
 rate above, and it is left out.
 
 The replay checks only what its jobs reach. Of the AXI errors it runs a

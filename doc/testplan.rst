@@ -1536,51 +1536,55 @@ cycles from the first LLR request to the posting):
 L (cycles)  first            retransmissions  loads, first and target
             transmissions                     retransmission
 =========== ================ ================ ================ ======
-8           23,422 to 23,577 25,213           3,016 to 3,105,  26,000
-                                              4,667 to 4,728
-16          23,436 to 23,592 25,221           3,030 to 3,121,  26,000
-                                              4,680 to 4,690
-32          23,468 to 23,608 25,237           3,061 to 3,153,  26,000
-                                              4,715 to 4,783
-64          23,532 to 23,640 25,264 to 25,269 3,125 to 3,217,  26,000
-                                              4,779 to 4,821
-96          23,596 to 23,665 25,301           3,190 to 3,281,  26,000
-                                              4,888 to 4,937
-104         23,612 to 23,680 25,443 to 25,602 3,206 to 3,297,  26,000
-                                              5,096 to 5,150
-112         23,674 to 23,706 25,765 to 25,903 3,265 to 3,351,  26,000
-                                              5,352 to 5,425
-128         23,874 to 23,958 26,211 to 26,505 3,449 to 3,576,  none
-                                              5,681 to 5,979
-random      23,852 to 24,168 26,102 to 26,393 3,324 to 3,829,  none
-                                              5,850 to 5,912
+8           23,433 to 23,589 25,226           3,016 to 3,105,  26,000
+                                              4,667 to 4,703
+16          23,447 to 23,604 25,234           3,030 to 3,121,  26,000
+                                              4,683 to 4,756
+32          23,479 to 23,620 25,250           3,061 to 3,153,  26,000
+                                              4,715 to 4,782
+64          23,543 to 23,652 25,277 to 25,282 3,125 to 3,217,  26,000
+                                              4,779 to 4,822
+96          23,607 to 23,677 25,314           3,190 to 3,281,  26,000
+                                              4,896 to 4,933
+104         23,623 to 23,692 25,472 to 25,615 3,206 to 3,297,  26,000
+                                              5,104 to 5,137
+112         23,685 to 23,717 25,720 to 25,917 3,265 to 3,351,  26,000
+                                              5,336 to 5,397
+128         23,885 to 23,961 26,309 to 26,519 3,449 to 3,576,  none
+                                              5,888 to 5,992
+random      23,852 to 24,120 26,094 to 26,402 3,324 to 3,819,  none
+                                              5,832 to 5,851
 =========== ================ ================ ================ ======
 
 The last row is ``perf_backpressure``, seed 1, with random handshakes (seed
-2 gave 23,899 to 26,386). The target holds at every latency up to 112
-cycles, with 97 cycles to spare at 112, and every job at a fixed latency
-had eight read bursts open during its load. The worst job of a point is
-the first retransmission behind a first transmission. The postings of a steady run are 19,918 cycles apart at every latency up to
-112, so the memory does not set the pace, and the slower loads only lengthen
-each job.
+2 gave 23,850 to 26,392). The target holds at every latency up to 112
+cycles, with 83 cycles to spare at 112, and every job at a fixed latency
+had eight read bursts open during its load. The worst job of a point is a
+retransmission. Up to 96 cycles the retransmissions of a point are within
+5 cycles of each other, and at 104 and 112 cycles the ones behind another
+retransmission are the slowest. The postings of a steady run are 19,922 to
+19,946 cycles apart at every latency up to 112, and 19,929 on most jobs, so
+the memory does not set the pace, and the slower loads only lengthen each
+job. Only the first retransmission at 104 and 112 cycles is posted later,
+20,079 and 20,026 cycles after the first transmission ahead of it.
 
 The LLR stream of a first transmission keeps eight read bursts open by
 itself, because its buffer holds eight bursts, and its load grows by about
 110 cycles from 8 to 64 cycles, close to the latencies that nothing inside
 one load hides (its first read and its last write response). A
-retransmission grows by about 100 cycles over the same range and by 600 to
-700 at 112 cycles, where the LLR and soft-buffer streams together fall
+retransmission grows by 110 to 135 cycles over the same range and by 650 to
+730 at 112 cycles, where the LLR and soft-buffer streams together fall
 below one beat a cycle. Both loads exceed their budgets of 3,200 and 4,800
-cycles by 17 and 21 cycles at 64 cycles (rate recovery note).
+cycles by 17 and 22 cycles at 64 cycles (rate recovery note).
 
 The 24-bit CRC costs the back-to-back jobs about 780 cycles each. At 8
-cycles the retransmissions take 25,213 cycles, against 24,432 in ``make
-latency``, whose seed draws no CRC for its HARQ chain.
+cycles the retransmissions take 25,226 cycles, against 24,441 to 24,446 in
+``make latency``, whose seed draws no CRC for its HARQ chain.
 
 ``perf_latency`` and ``perf_latency_edge`` take ``+PERF_LATENCY`` with their
-own list of latencies (``+PERF_LATENCY=16,64``). On seed 1 they took 79 and
-47 CPU seconds and ``perf_backpressure`` 16, with two runs at a time on a
-machine running three layout jobs (wall times of 436, 262 and 88 seconds).
+own list of latencies (``+PERF_LATENCY=16,64``). On seed 1 they took 47 and
+28 CPU seconds and ``perf_backpressure`` 9 (wall times of 113, 63 and 46
+seconds).
 
 Cover points
 ------------
@@ -1952,7 +1956,7 @@ the target. ``make latency`` runs the latency and latency_harq tests and
 writes ``build/tb/latency.txt``, ``make latency-enc`` runs latency_enc into
 ``build/tb/latency_enc.txt``, and ``make energy`` runs the energy test.
 Besides its throughput figures in the README (section "Measured results"),
-``make latency`` gave a steady-state spacing of 19,919 cycles between
+``make latency`` gave a steady-state spacing of 19,930 cycles between
 back-to-back first transmissions. One test runs by hand as
 ``build/tb/obj/Vstn_tb_top +TEST=<name> +SEED=<n> +JOBS=<n>``, with
 ``+MAX_CYCLES`` for the watchdog (four million cycles by default) and
