@@ -262,7 +262,7 @@ the cells.
 Layout
 ------
 
-The block has 331,924 cells, far past the 40,000 cells above which the block
+The block has 331,985 cells, far past the 40,000 cells above which the block
 may be laid out unit by unit, so ``make pnr`` lays out one unit at a time.
 ``UNIT`` names the unit and ``NUM_CORES`` the threads of the flow.
 
@@ -446,7 +446,7 @@ Results
 
 The synthesis and timing rows come from one ``make synth`` and one ``make
 timing`` run on the current RTL and constraints. Synthesis ran with every unit at
-once at ``nice -n 10`` on an 8-core machine beside three layouts.
+once on an 8-core machine beside three layouts.
 
 .. list-table::
    :header-rows: 1
@@ -456,10 +456,10 @@ once at ``nice -n 10`` on an 8-core machine beside three layouts.
      - Value
      - Measured by
    * - ``stn_top`` standard cells
-     - 331,924
+     - 331,985
      - ``make synth``
    * - ``stn_top`` flip-flops
-     - 63,201
+     - 63,202
      - ``make synth``
    * - ``stn_top`` SRAM macros
      - 100
@@ -468,7 +468,7 @@ once at ``nice -n 10`` on an 8-core machine beside three layouts.
      - 5.85 and 4.52 mm\ :sup:`2`
      - ``make synth``
    * - ``make synth`` wall time
-     - 2.5 min
+     - 3.4 min
      - ``make synth``
    * - ``stn_top`` worst setup slack at the slow corner, before layout
      - 3.913 ns, no failing endpoint
@@ -477,7 +477,7 @@ once at ``nice -n 10`` on an 8-core machine beside three layouts.
      - 8.861 and 8.479 ns
      - ``make timing``
    * - ``make timing`` wall time
-     - 0.7 min
+     - 0.5 min
      - ``make timing``
    * - ``stn_top`` maximum slew and capacitance violations, before layout
      - 288 and 0
@@ -538,7 +538,7 @@ table, at the slow corner with an ideal clock. No unit has a port path under
      - 0
    * - ``stn_llrmem``
      - 4.575
-     - 4.625
+     - 4.703
      - 2.588
      - 0
    * - ``stn_dma``
@@ -547,14 +547,14 @@ table, at the slow corner with an ideal clock. No unit has a port path under
      - 2.979
      - 0
    * - ``stn_stop``
-     - 1.880
+     - 4.191
      - 5.111
      - 2.499
      - 0
    * - ``stn_csr``
-     - 5.267
-     - 6.671
-     - 5.699
+     - 5.204
+     - 6.718
+     - 5.667
      - 0
    * - ``stn_ratedm``
      - 3.688
@@ -563,11 +563,11 @@ table, at the slow corner with an ideal clock. No unit has a port path under
      - 0
    * - ``stn_sched``
      - 2.154
-     - 2.402
+     - 4.141
      - 2.492
      - 0
    * - ``stn_qpp``
-     - 3.762
+     - 3.746
      - 3.791
      - none
      - 0
@@ -1547,7 +1547,7 @@ machine, so the model's values are carried to Icarus through files.
      - ``make gls-reset``
    * - netlist from X against the model, test ``gls`` with both soft-buffer
        errors and both resets in traffic
-     - 17,910 cycles, 9,294 bytes (1,957 of them of the two damaged soft
+     - 17,894 cycles, 9,294 bytes (1,957 of them of the two damaged soft
        buffers), 192 completion words, 21 directed reads and 10 address
        windows, none wrong, PASS
      - ``make gls-test``
@@ -1555,19 +1555,19 @@ machine, so the model's values are carried to Icarus through files.
      - 0.4 min (3.5 GB) and 0.5 min (1.3 GB)
      - ``make gls-reset``
    * - Icarus build and run of the netlist test
-     - 0.4 min (3.5 GB) and 16.9 min (1.4 GB)
+     - 0.4 min (3.5 GB) and 13.2 min (1.4 GB)
      - ``make gls-test``
 
-These rows come from ``make gls`` on the netlist of that same RTL, run at
-``nice -n 10`` right after ``make synth`` and ``make timing``, beside three
-layouts that kept the 8 cores busy. The replay ran at about
-18 cycles a second, and the whole target took 23 minutes. ``make gls``
+These rows come from ``make gls`` on the netlist of that same RTL, run
+right after ``make synth`` and ``make timing``, beside three layouts that
+kept the 8 cores busy. The replay ran at about 23 cycles a second, and the
+whole target took 17 minutes. ``make gls``
 starts from the netlist of ``make synth`` and the built top-level testbench,
 and rebuilds them first when they are out of date.
 
 The blocks of the replay are at most K = 512. A job at K = 6,144 with one
 iteration takes about 6,700 cycles (a load of 3,146, two half-iterations of
-1,586 and the output), so it would add about 7 minutes to the replay at the
+1,586 and the output), so it would add about 5 minutes to the replay at the
 rate above, and it is left out.
 
 The replay checks only what its jobs reach. Of the AXI errors it runs a
@@ -1653,8 +1653,8 @@ macro areas are those of the Liberty files.
      - 1.194
      - 0.000
    * - ``stn_sched``
-     - 19,342
-     - 3,338
+     - 19,335
+     - 3,339
      - 0
      - 0.324
      - 0.000
@@ -1665,10 +1665,10 @@ macro areas are those of the Liberty files.
      - 0.001
      - 0.000
    * - Total
-     - 331,992
-     - 63,201
+     - 331,985
+     - 63,202
      - 100
-     - 5.848
+     - 5.847
      - 4.522
 
 The four flip-flops of the glue hold the clock enable of each engine for a

@@ -126,22 +126,22 @@ takes 2 to 15 minutes, depending on the load of the machine).
 
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
-| K = 6,144, six iterations, stopping off, first LLR fetch to completion, back-to-back first transmissions and HARQ retransmissions (E = 18,444, no CRC) | 22,645 to 23,580 and 22,620 to 24,432 cycles; 15 Mbit/s at K = 6,144; shorter blocks decode at a lower rate, because a half-iteration takes W + 49 cycles at any K; the target is met at rate 1/3 (E = 18,444); a larger E lengthens the load | at most 26,000 | `make latency` |
-| the same with a 24-bit CRC, from the ports, read and write latency of 8 to 112 cycles | 23,422 to 25,903 cycles | at most 26,000 | `make test-top` (`perf_latency`, `perf_latency_edge`) |
+| K = 6,144, six iterations, stopping off, first LLR fetch to completion, back-to-back first transmissions and HARQ retransmissions (E = 18,444, no CRC) | 22,656 to 23,592 and 22,631 to 24,446 cycles; 15 Mbit/s at K = 6,144; shorter blocks decode at a lower rate, because a half-iteration takes W + 50 cycles at any K; the target is met at rate 1/3 (E = 18,444); a larger E lengthens the load | at most 26,000 | `make latency` |
+| the same with a 24-bit CRC, from the ports, read and write latency of 8 to 112 cycles | 23,433 to 25,917 cycles | at most 26,000 | `make test-top` (`perf_latency`, `perf_latency_edge`) |
 | fixed-point log-MAP against floating-point log-MAP at 10% FER, K = 6,144, rate 1/3, six iterations, early state decision off and at T = 80, S = 4 | 0.172 and 0.172 dB | at most 0.2 dB | `make accuracy` |
 | mean full iterations at the 1% FER point: CRC stop, CRC stop and sign count, sign count of 3 alone, no stop | block 5.74, 5.74, 7.99, 6.00; model 5.86, 5.86, 8.00, 6 | at most 3 | `make energy`, `make esd-study` |
 | state-metric accesses saved by early state decision at the 1% FER point, T = 80, in the same order | block 0.08%, 0.08%, 9.30%, 3.83%; model 0.07%, 0.07%, 8.07%, 3.26% | at least 15% | `make energy`, `make esd-study` |
 | the same at T = 50, which loses frames in the model | block 2.81%, 2.81%, 23.80%, 18.11%; model 2.68%, 2.68%, 22.09%, 16.79% | at least 15% | `make energy`, `make esd-study` |
-| half-iteration at K = 6,144, start to start | 1,585 cycles (W + 49) | budget of at most W + 64 | `make test-sched` |
+| half-iteration at K = 6,144, start to start | 1,586 cycles (W + 50) | budget of at most W + 64 | `make test-sched` |
 | first-transmission and HARQ retransmission loads at K = 6,144 (E = 18,444, Ncb = 18,528), one-cycle memory | 3,146 and 4,684 to 4,709 cycles | budgets of at most 3,200 and 4,800 | `make test-ratedm` |
-| the same loads at the ports, read and write latency of 64 cycles | 3,125 to 3,217 and 4,779 to 4,821 cycles (missed by 17 and 21) | budgets of at most 3,200 and 4,800 | `make test-top` (`perf_latency`) |
+| the same loads at the ports, read and write latency of 64 cycles | 3,125 to 3,217 and 4,779 to 4,822 cycles (missed by 17 and 22) | budgets of at most 3,200 and 4,800 | `make test-top` (`perf_latency`) |
 | encode job at K = 6,144, E = 18,444, first fetch to completion | 8,057 to 8,063 cycles | at most 26,000 (interface note) | `make latency-enc` |
 | line and branch coverage of the RTL | 100.0% and 100.0% | at least 90% | `make coverage` |
 | mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
 | worst setup slack of the block at the slow corner before layout, and of the forward and backward ACS loops | 3.91 ns, 8.86 and 8.48 ns | at least 0 | `make timing` |
-| port budgets: nets between units and block ports, and paths through units | 4,680 net bits and 454 paths, none over budget; a gated clock pin -0.030 to 0.034 ns from the ungated ones | every net and path within its budget, gated pins within 0.078 ns | `make budgets` |
-| worst slack of a port path, every unit after the flow's synthesis, with the port budgets | 1.880 ns (`stn_stop`, `i_alloc` to `buf_state_r`) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
-| netlist from X: every control output known after reset, and the replay of test `gls` against the model | pass, and pass with 17,910 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
+| port budgets: nets between units and block ports, and paths through units | 4,680 net bits and 452 paths, none over budget; a gated clock pin -0.030 to 0.034 ns from the ungated ones | every net and path within its budget, gated pins within 0.078 ns | `make budgets` |
+| worst slack of a port path, every unit after the flow's synthesis, with the port budgets | 2.154 ns (`stn_sched`, `i_stop_out_done` to `read_pending_r` of its output stage) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
+| netlist from X: every control output known after reset, and the replay of test `gls` against the model | pass, and pass with 17,894 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
 
 Layouts by `make pnr UNIT=<unit>` (`stn_esd` inside `stn_siso`) under the
 current port budgets, slack in ns at the slow and fast corners after routing,
@@ -192,14 +192,14 @@ The energy rows count forward-metric and boundary-metric accesses together
 | `stn_csr` repairs antennas after detailed routing only. | Its repair after global routing stopped on the router fault GRT-0183. | implementation note, "Layout" |
 | `make timing` finds 288 pins over the maximum slew before layout, none after routing. | The bit masks of the word-1 macros of `stn_llrmem` have one small driver per bank. | implementation note, "Results" and "Layout" |
 | The netlist test runs early state decision at T = 60, and its CRC job reads back 3 decided-state words. | T = 80, S = 4 decided no stage in the first 50 K = 512 channels of its draw. | implementation note, "Netlist tests" |
-| The netlist replay runs no AXI error on the LLR read, decoded-bit write or encoder streams and no block above K = 512. | It checks what its jobs reach, and a K = 6,144 job would add about 12 minutes. | implementation note, "Netlist tests" |
+| The netlist replay runs no AXI error on the LLR read, decoded-bit write or encoder streams and no block above K = 512. | It checks what its jobs reach, and a K = 6,144 job would add about 5 minutes. | implementation note, "Netlist tests" |
 | The netlist test replays the inputs of the class-based testbench instead of running it. | A Verilator build of the netlist did not finish its front end in 43 minutes. | implementation note, "Netlist tests" |
 | `stn_stop`, `stn_llrmem`, `stn_dma` and `stn_sched` fail `make pnr` on hold at the fast corner, by 0.058, 0.061, 0.116 and 0.241 ns in their best runs, with setup met (`stn_llrmem` also with five macro-pin slew faults, `stn_dma` with one capacitance fault), and `stn_csr` has no layout under the current budgets, so release 1.1 is not marked. | The hold repairs work on an estimate that puts the clock 0.55 to 0.6 ns later than routing does, and outputs with little setup room, such as those of `stn_sched` that start the chain through `stn_stop` and back, cannot take the delay cells they need. | implementation note, "Layouts under the port budgets" |
 | The hold repairs are asked for 0.6 ns more hold on every path from a register to an output than the budget table asks. | The flow's estimated parasitics put the clock of a unit's registers 0.55 to 0.6 ns later than routing at the fast corner, and no project parasitics file corrects them. | implementation note, "Layout" |
 | The port budgets assume a top-level clock tree that balances every unit clock pin and top-level flop to within 0.02 of the period, with clock buffers on the ungated branches in place of the engines' clock gates, and 0.03 of the period for the wiring of every net. | No top-level layout exists, and the units are laid out alone. | implementation note, "Constraints" |
 | `stn_siso` is laid out, and its port rows measured, as a middle engine, so the tail input of engine 3 has a row that no measured path backs. | One engine is laid out for all four. | implementation note, "Constraints" |
 | Two mutants are waived, and the removal of the neighbour-beta held flag of `stn_siso` is not proved. | The reasons are in `dv/mutants/waivers.tsv`, and the removal rests on simulation and an assertion. | mutant note, "Rows that left the table" |
-| At a read and write latency of 64 cycles the loads miss their budgets by 17 and 21 cycles. | Nothing inside a load hides its first read and last write response. | test plan, "Throughput with a slow memory" |
+| At a read and write latency of 64 cycles the loads miss their budgets by 17 and 22 cycles. | Nothing inside a load hides its first read and last write response. | test plan, "Throughput with a slow memory" |
 | The DROPPED access counter is checked against a bound only. | It depends on when the CRC verdict arrives. | interface note, "Dropped half-iterations" |
 | A few control registers of `stn_esd` and `stn_siso` have no reset, against the house rule. | Each is written before it is used. | early-state-decision note, "Decided-state memory", SISO note, "Control, abort and reset" |
 | Some literals remain where a named width belongs, and the segment stores of `stn_siso` have no `_r` name. | Two mutant rows need their old text, and the package does not name the AXI widths. | implementation note, "RTL changes after the layouts", scheduler note, "Top level" |
