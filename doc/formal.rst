@@ -478,9 +478,9 @@ bug              harness   change                                         failin
 ``early-post``   order     ``stn_csr`` posts a completion in the cycle    posting in ring order              22
                            its report is written, even when the report    (``reported_r[post_slot]``)
                            is not for the oldest job
-``owned-pick``   ownership ``stn_sched_decode`` picks buffer 1 whenever   one owner per hard-decision        20
-                           buffer 0 is free, even while buffer 1 is       buffer (``$countones``)
-                           owned
+``owned-pick``   ownership ``stn_sched_decode`` picks buffer 1 whenever   no owner of a buffer that          21
+                           buffer 0 is free, even while buffer 1 is       ``stn_stop`` reports free
+                           owned                                          (``port_owner[b] == '0``)
 ``stale-report`` order     ``stn_sched`` keeps its report register valid  empty after reset                  2
                            through reset, so a report of a job from       (``holds == '0 && !cmpl_valid``)
                            before the reset is offered after it
