@@ -325,7 +325,7 @@ row's line and the line where the runner found it.
    * - M19
      - sched
      - control
-     - ``sched/stn_sched_decode.sv:302, now 322``
+     - ``sched/stn_sched_decode.sv:302, now 323``
      - ``if (abort || barrier) begin``
      - ``if (abort && barrier) begin``
      - ``test-sched``
@@ -333,7 +333,7 @@ row's line and the line where the runner found it.
    * - M20
      - sched
      - datapath
-     - ``sched/stn_sched_decode.sv:303, now 323``
+     - ``sched/stn_sched_decode.sv:303, now 324``
      - ``live_r <= 1'b0;``
      - ``live_r <= 1'b1;``
      - ``test-sched``

@@ -190,9 +190,9 @@ estimates avoid division:
   follows the real memory latency without a per-system constant.
 * decode: at each half-iteration start, ``(2 L - h + 1) (W + 48)`` plus the
   last verdict (``K / 8 + 16`` with a CRC, 16 without), counted down by one
-  each cycle. ``L`` is the iteration limit. A half-iteration takes ``W + 50``
+  each cycle. ``L`` is the iteration limit. A half-iteration takes ``W + 51``
   cycles since the engines register their memory ports, so the estimate
-  falls short by at most ``2 (2 L - h + 1)`` cycles and the next load starts
+  falls short by at most ``3 (2 L - h + 1)`` cycles and the next load starts
   that much early, which costs nothing.
 
 A decode that stops early drops out of the decoding state, so the next load
@@ -224,12 +224,15 @@ cycle          action
                ``stn_stop``, both at the backward-lane address of cycle
                ``o``
 ``b``          barrier: all W outputs written, ``o_done`` seen, no read in
-               flight and ``o_wr_idle``. ``i_hi_done`` with the buffer and
+               flight, and ``o_wr_idle`` of ``stn_llrmem`` seen in the cycle
+               before with no write in it. ``i_hi_done`` with the buffer and
                ``h``. The next half-iteration allocates from ``b + 1``.
 ============== ===========================================================
 
 So half-iteration ``h + 1`` never reads before every extrinsic of ``h`` is in
-memory. After the barrier of ``h = 2 L`` no further half-iteration starts, and
+memory. The idle flag is taken from a register, so that ``i_hi_done`` comes
+from registers alone and has room for the delay cells of its hold. After the
+barrier of ``h = 2 L`` no further half-iteration starts, and
 neither does one after a barrier at which ``stn_stop`` reports that the
 sign-stability rule will end the job (``o_sign_due``), because its result
 would only be dropped. That report depends on the outputs of this unit in the
@@ -390,14 +393,14 @@ error, a load running under a decode, and every case of steps 8 to 10 (its
 ================================================ ===========================
 measurement (seeds 1 and 2)                      result
 ================================================ ===========================
-checks passed, failed                            22,130 and 22,148, 0
-``CYCLES``, K = 6,144, six iterations, no stop   23,033 to 23,213
+checks passed, failed                            22,148 and 22,148, 0
+``CYCLES``, K = 6,144, six iterations, no stop   23,046 to 23,231
                                                  (target 26,000)
-half-iteration, start to start, W = 1,536        1,586 = W + 50
+half-iteration, start to start, W = 1,536        1,587 = W + 51
                                                  (budget W + 64)
 half-iteration, first stage in to ``o_done``     1,580
-half-iteration, start to start, W = 10 and 256   39 and 306
-load of K = 6,144 with back-pressure             3,208 to 3,623 cycles
+half-iteration, start to start, W = 10 and 256   40 and 307
+load of K = 6,144 with back-pressure             3,198 to 3,691 cycles
 ================================================ ===========================
 
 For back-to-back K = 6,144 jobs the next load ends 80 to 110 cycles before the

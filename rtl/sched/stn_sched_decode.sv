@@ -179,6 +179,7 @@ module stn_sched_decode
 
   // WRITE STAGE
   logic wr_valid_r;
+  logic wr_drained_r;  // no extrinsic held or written in stn_llrmem
   logic [ROW_W-1:0] wr_row_r;
   logic [LANES-1:0][BANK_W-1:0] wr_bank_r;
   siso_out_t [LANES-1:0] wr_out_r;
@@ -204,7 +205,7 @@ module stn_sched_decode
   assign reading = (state_r == DEC_RUN) && live_r && (rd_left_r != '0);
   assign out_fire = live_r && i_siso_out_valid[0];
   assign barrier = (state_r == DEC_RUN) && (rd_left_r == '0) && (out_left_r == '0) &&
-      siso_done_r && !wr_valid_r && i_llr_wr_idle && (inflight_r == '0);
+      siso_done_r && !wr_valid_r && wr_drained_r && (inflight_r == '0);
   // A half-iteration that the sign rule will end gets no successor, which would only be dropped.
   // The answer of stn_stop is registered at the barrier and acts in the allocation cycle after
   // it. Taken straight into the allocation, it would start a path through this unit, stn_stop
@@ -484,12 +485,17 @@ module stn_sched_decode
 
   // WRITE STAGE
   // Extrinsic and hard decision of one backward stage leave one cycle after the engines, at
-  // the address the backward lanes give in the cycle of the output.
+  // the address the backward lanes give in the cycle of the output. The barrier takes the idle
+  // flag of stn_llrmem from a register, with no write since, because straight from the port it
+  // would make a path through this unit to o_stop_hi_done that leaves no room for the delay
+  // cells of that output's hold.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_valid_r <= 1'b0;
+      wr_valid_r   <= 1'b0;
+      wr_drained_r <= 1'b0;
     end else begin
-      wr_valid_r <= out_fire && !abort;
+      wr_valid_r   <= out_fire && !abort;
+      wr_drained_r <= i_llr_wr_idle && !wr_go;
     end
   end
 
