@@ -1567,7 +1567,7 @@ and rebuilds them first when they are out of date.
 
 The blocks of the replay are at most K = 512. A job at K = 6,144 with one
 iteration takes about 6,700 cycles (a load of 3,146, two half-iterations of
-1,586 and the output), so it would add about 5 minutes to the replay at the
+1,587 and the output), so it would add about 5 minutes to the replay at the
 rate above, and it is left out.
 
 The replay checks only what its jobs reach. Of the AXI errors it runs a

@@ -1536,54 +1536,54 @@ cycles from the first LLR request to the posting):
 L (cycles)  first            retransmissions  loads, first and target
             transmissions                     retransmission
 =========== ================ ================ ================ ======
-8           23,433 to 23,589 25,226           3,016 to 3,105,  26,000
-                                              4,667 to 4,703
-16          23,447 to 23,604 25,234           3,030 to 3,121,  26,000
-                                              4,683 to 4,756
-32          23,479 to 23,620 25,250           3,061 to 3,153,  26,000
-                                              4,715 to 4,782
-64          23,543 to 23,652 25,277 to 25,282 3,125 to 3,217,  26,000
-                                              4,779 to 4,822
-96          23,607 to 23,677 25,314           3,190 to 3,281,  26,000
-                                              4,896 to 4,933
-104         23,623 to 23,692 25,472 to 25,615 3,206 to 3,297,  26,000
-                                              5,104 to 5,137
-112         23,685 to 23,717 25,720 to 25,917 3,265 to 3,351,  26,000
-                                              5,336 to 5,397
-128         23,885 to 23,961 26,309 to 26,519 3,449 to 3,576,  none
-                                              5,888 to 5,992
-random      23,852 to 24,120 26,094 to 26,402 3,324 to 3,819,  none
-                                              5,832 to 5,851
+8           23,445 to 23,603 25,241           3,016 to 3,105,  26,000
+                                              4,667 to 4,733
+16          23,459 to 23,618 25,249           3,030 to 3,121,  26,000
+                                              4,683 to 4,687
+32          23,491 to 23,634 25,265           3,061 to 3,153,  26,000
+                                              4,715 to 4,742
+64          23,555 to 23,666 25,292 to 25,297 3,125 to 3,217,  26,000
+                                              4,779 to 4,817
+96          23,619 to 23,691 25,329           3,190 to 3,281,  26,000
+                                              4,887 to 4,929
+104         23,635 to 23,706 25,463 to 25,630 3,206 to 3,297,  26,000
+                                              5,093 to 5,130
+112         23,697 to 23,729 25,774 to 25,933 3,265 to 3,351,  26,000
+                                              5,366 to 5,405
+128         23,897 to 23,975 26,257 to 26,535 3,449 to 3,576,  none
+                                              5,865 to 6,008
+random      23,880 to 24,213 26,155 to 26,422 3,324 to 3,888,  none
+                                              5,832 to 5,869
 =========== ================ ================ ================ ======
 
 The last row is ``perf_backpressure``, seed 1, with random handshakes (seed
-2 gave 23,850 to 26,392). The target holds at every latency up to 112
-cycles, with 83 cycles to spare at 112, and every job at a fixed latency
+2 gave 23,899 to 26,421). The target holds at every latency up to 112
+cycles, with 67 cycles to spare at 112, and every job at a fixed latency
 had eight read bursts open during its load. The worst job of a point is a
 retransmission. Up to 96 cycles the retransmissions of a point are within
 5 cycles of each other, and at 104 and 112 cycles the ones behind another
-retransmission are the slowest. The postings of a steady run are 19,922 to
-19,946 cycles apart at every latency up to 112, and 19,929 on most jobs, so
+retransmission are the slowest. The postings of a steady run are 19,934 to
+19,956 cycles apart at every latency up to 112, and 19,941 on most jobs, so
 the memory does not set the pace, and the slower loads only lengthen each
 job. Only the first retransmission at 104 and 112 cycles is posted later,
-20,079 and 20,026 cycles after the first transmission ahead of it.
+20,067 and 20,077 cycles after the first transmission ahead of it.
 
 The LLR stream of a first transmission keeps eight read bursts open by
 itself, because its buffer holds eight bursts, and its load grows by about
 110 cycles from 8 to 64 cycles, close to the latencies that nothing inside
 one load hides (its first read and its last write response). A
-retransmission grows by 110 to 135 cycles over the same range and by 650 to
+retransmission grows by 85 to 135 cycles over the same range and by 670 to
 730 at 112 cycles, where the LLR and soft-buffer streams together fall
 below one beat a cycle. Both loads exceed their budgets of 3,200 and 4,800
-cycles by 17 and 22 cycles at 64 cycles (rate recovery note).
+cycles by 17 cycles at 64 cycles (rate recovery note).
 
 The 24-bit CRC costs the back-to-back jobs about 780 cycles each. At 8
-cycles the retransmissions take 25,226 cycles, against 24,441 to 24,446 in
+cycles the retransmissions take 25,241 cycles, against 24,457 to 24,462 in
 ``make latency``, whose seed draws no CRC for its HARQ chain.
 
 ``perf_latency`` and ``perf_latency_edge`` take ``+PERF_LATENCY`` with their
-own list of latencies (``+PERF_LATENCY=16,64``). On seed 1 they took 47 and
-28 CPU seconds and ``perf_backpressure`` 9 (wall times of 113, 63 and 46
+own list of latencies (``+PERF_LATENCY=16,64``). On seed 1 they took 41 and
+25 CPU seconds and ``perf_backpressure`` 9 (wall times of 83, 48 and 35
 seconds).
 
 Cover points
@@ -1956,7 +1956,7 @@ the target. ``make latency`` runs the latency and latency_harq tests and
 writes ``build/tb/latency.txt``, ``make latency-enc`` runs latency_enc into
 ``build/tb/latency_enc.txt``, and ``make energy`` runs the energy test.
 Besides its throughput figures in the README (section "Measured results"),
-``make latency`` gave a steady-state spacing of 19,930 cycles between
+``make latency`` gave a steady-state spacing of 19,941 cycles between
 back-to-back first transmissions. One test runs by hand as
 ``build/tb/obj/Vstn_tb_top +TEST=<name> +SEED=<n> +JOBS=<n>``, with
 ``+MAX_CYCLES`` for the watchdog (four million cycles by default) and

@@ -126,15 +126,15 @@ takes 2 to 15 minutes, depending on the load of the machine).
 
 | figure | result | target | measured by |
 | --- | --- | --- | --- |
-| K = 6,144, six iterations, stopping off, first LLR fetch to completion, back-to-back first transmissions and HARQ retransmissions (E = 18,444, no CRC) | 22,656 to 23,592 and 22,631 to 24,446 cycles; 15 Mbit/s at K = 6,144; shorter blocks decode at a lower rate, because a half-iteration takes W + 50 cycles at any K; the target is met at rate 1/3 (E = 18,444); a larger E lengthens the load | at most 26,000 | `make latency` |
-| the same with a 24-bit CRC, from the ports, read and write latency of 8 to 112 cycles | 23,433 to 25,917 cycles | at most 26,000 | `make test-top` (`perf_latency`, `perf_latency_edge`) |
+| K = 6,144, six iterations, stopping off, first LLR fetch to completion, back-to-back first transmissions and HARQ retransmissions (E = 18,444, CRC of 0 to 24 bits on the first transmissions, none on the retransmissions) | 22,668 to 23,606 and 22,643 to 24,462 cycles; 15 Mbit/s at K = 6,144; shorter blocks decode at a lower rate, because a half-iteration takes W + 51 cycles at any K; the target is met at rate 1/3 (E = 18,444); a larger E lengthens the load | at most 26,000 | `make latency` |
+| the same with a 24-bit CRC, from the ports, read and write latency of 8 to 112 cycles | 23,445 to 25,933 cycles | at most 26,000 | `make test-top` (`perf_latency`, `perf_latency_edge`) |
 | fixed-point log-MAP against floating-point log-MAP at 10% FER, K = 6,144, rate 1/3, six iterations, early state decision off and at T = 80, S = 4 | 0.172 and 0.172 dB | at most 0.2 dB | `make accuracy` |
 | mean full iterations at the 1% FER point: CRC stop, CRC stop and sign count, sign count of 3 alone, no stop | block 5.74, 5.74, 7.99, 6.00; model 5.86, 5.86, 8.00, 6 | at most 3 | `make energy`, `make esd-study` |
 | state-metric accesses saved by early state decision at the 1% FER point, T = 80, in the same order | block 0.08%, 0.08%, 9.30%, 3.83%; model 0.07%, 0.07%, 8.07%, 3.26% | at least 15% | `make energy`, `make esd-study` |
 | the same at T = 50, which loses frames in the model | block 2.81%, 2.81%, 23.80%, 18.11%; model 2.68%, 2.68%, 22.09%, 16.79% | at least 15% | `make energy`, `make esd-study` |
-| half-iteration at K = 6,144, start to start | 1,586 cycles (W + 50) | budget of at most W + 64 | `make test-sched` |
+| half-iteration at K = 6,144, start to start | 1,587 cycles (W + 51) | budget of at most W + 64 | `make test-sched` |
 | first-transmission and HARQ retransmission loads at K = 6,144 (E = 18,444, Ncb = 18,528), one-cycle memory | 3,146 and 4,684 to 4,709 cycles | budgets of at most 3,200 and 4,800 | `make test-ratedm` |
-| the same loads at the ports, read and write latency of 64 cycles | 3,125 to 3,217 and 4,779 to 4,822 cycles (missed by 17 and 22) | budgets of at most 3,200 and 4,800 | `make test-top` (`perf_latency`) |
+| the same loads at the ports, read and write latency of 64 cycles | 3,125 to 3,217 and 4,779 to 4,817 cycles (each missed by 17) | budgets of at most 3,200 and 4,800 | `make test-top` (`perf_latency`) |
 | encode job at K = 6,144, E = 18,444, first fetch to completion | 8,057 to 8,063 cycles | at most 26,000 (interface note) | `make latency-enc` |
 | line and branch coverage of the RTL | 100.0% and 100.0% | at least 90% | `make coverage` |
 | mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
@@ -199,7 +199,7 @@ The energy rows count forward-metric and boundary-metric accesses together
 | The port budgets assume a top-level clock tree that balances every unit clock pin and top-level flop to within 0.02 of the period, with clock buffers on the ungated branches in place of the engines' clock gates, and 0.03 of the period for the wiring of every net. | No top-level layout exists, and the units are laid out alone. | implementation note, "Constraints" |
 | `stn_siso` is laid out, and its port rows measured, as a middle engine, so the tail input of engine 3 has a row that no measured path backs. | One engine is laid out for all four. | implementation note, "Constraints" |
 | Two mutants are waived, and the removal of the neighbour-beta held flag of `stn_siso` is not proved. | The reasons are in `dv/mutants/waivers.tsv`, and the removal rests on simulation and an assertion. | mutant note, "Rows that left the table" |
-| At a read and write latency of 64 cycles the loads miss their budgets by 17 and 22 cycles. | Nothing inside a load hides its first read and last write response. | test plan, "Throughput with a slow memory" |
+| At a read and write latency of 64 cycles the loads miss their budgets by 17 cycles each. | Nothing inside a load hides its first read and last write response. | test plan, "Throughput with a slow memory" |
 | The DROPPED access counter is checked against a bound only. | It depends on when the CRC verdict arrives. | interface note, "Dropped half-iterations" |
 | A few control registers of `stn_esd` and `stn_siso` have no reset, against the house rule. | Each is written before it is used. | early-state-decision note, "Decided-state memory", SISO note, "Control, abort and reset" |
 | Some literals remain where a named width belongs, and the segment stores of `stn_siso` have no `_r` name. | Two mutant rows need their old text, and the package does not name the AXI widths. | implementation note, "RTL changes after the layouts", scheduler note, "Top level" |
