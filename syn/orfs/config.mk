@@ -37,6 +37,12 @@ export HOLD_SLACK_MARGIN = 0.2
 # FLOORPLAN
 export CORE_UTILIZATION = 35
 
+# stn_sched ended at 52% after its hold repairs, and one run stopped in the
+# global route after the repair of setup and hold with GRT-0232 (congestion)
+ifeq ($(STN_TOP),stn_sched)
+export CORE_UTILIZATION = 30
+endif
+
 # The outer power ring ends 1 um inside the die edge, with a via stack at
 # every Metal1 rail, and a Metal3 pin in line with a rail has no way past it.
 # The first routed stn_dma, with 991 ports, kept 50 such spacing faults
