@@ -262,7 +262,7 @@ the cells.
 Layout
 ------
 
-The block has 331,985 cells, far past the 40,000 cells above which the block
+The block has 332,039 cells, far past the 40,000 cells above which the block
 may be laid out unit by unit, so ``make pnr`` lays out one unit at a time.
 ``UNIT`` names the unit and ``NUM_CORES`` the threads of the flow.
 
@@ -314,7 +314,9 @@ matter are:
   ``ADDITIONAL_*_LIBS``, of which only the instantiated ones are placed,
 * 35% core utilization, a square core and a macro halo of 20 um, except
   ``stn_siso``, whose core is twice as wide as high (``CORE_ASPECT_RATIO =
-  0.5``) so that all nine macros fit on its top and bottom edges,
+  0.5``) so that all nine macros fit on its top and bottom edges, and
+  ``stn_sched`` at 30%, which ended at 52% after its hold repairs and once
+  stopped in the global route on congestion,
 * filler cells without decap cells, because the decap cells break rule M1.b
   of the KLayout deck,
 * ``SKIP_INCREMENTAL_REPAIR = 1`` for ``stn_siso`` and ``stn_llrmem``. Their
@@ -456,10 +458,10 @@ once on an 8-core machine beside three layouts.
      - Value
      - Measured by
    * - ``stn_top`` standard cells
-     - 331,985
+     - 332,039
      - ``make synth``
    * - ``stn_top`` flip-flops
-     - 63,202
+     - 63,203
      - ``make synth``
    * - ``stn_top`` SRAM macros
      - 100
@@ -477,7 +479,7 @@ once on an 8-core machine beside three layouts.
      - 8.861 and 8.479 ns
      - ``make timing``
    * - ``make timing`` wall time
-     - 0.5 min
+     - 0.4 min
      - ``make timing``
    * - ``stn_top`` maximum slew and capacitance violations, before layout
      - 288 and 0
@@ -532,13 +534,13 @@ table, at the slow corner with an ideal clock. No unit has a port path under
      - Input to output
      - Paths under 1.5 ns
    * - ``stn_siso``
-     - 4.318
-     - 4.447
+     - 4.349
+     - 4.540
      - none
      - 0
    * - ``stn_llrmem``
      - 4.575
-     - 4.703
+     - 4.853
      - 2.588
      - 0
    * - ``stn_dma``
@@ -552,9 +554,9 @@ table, at the slow corner with an ideal clock. No unit has a port path under
      - 2.499
      - 0
    * - ``stn_csr``
-     - 5.204
-     - 6.718
-     - 5.667
+     - 5.142
+     - 6.640
+     - 5.558
      - 0
    * - ``stn_ratedm``
      - 3.688
@@ -563,11 +565,11 @@ table, at the slow corner with an ideal clock. No unit has a port path under
      - 0
    * - ``stn_sched``
      - 2.154
-     - 4.141
+     - 4.116
      - 2.492
      - 0
    * - ``stn_qpp``
-     - 3.746
+     - 3.762
      - 3.791
      - none
      - 0
@@ -581,17 +583,15 @@ Layouts under the port budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each row below is the output of ``syn/pnr_report.py`` at the end of ``make
-pnr UNIT=<unit>`` on the current RTL and the current budget table, at the
-commit given. The commits after a3d9b80 change the settings of other units
-and the form of the output hold margin, from a larger hold on every output to
-a minimum delay from the registers, which differs only on paths from inputs
-to outputs, and ``stn_siso`` has none. ``make pnr-signoff`` signed off the
-``stn_siso`` row again with the current tree. The ``stn_dma`` row is its run
-at commit db61e0f, where the margin applied to every output, because its run
-at the current commit was ended for lack of time. Slack is in ns, at 15.625 ns,
-after routing with the extracted parasitics. Setup is the worst setup slack
-and hold the worst hold slack at each corner. The slew and capacitance
-columns count the pins over the library limits after routing.
+pnr UNIT=<unit>``, at the commit given, signed off again by ``make
+pnr-signoff`` against the budget table of the current tree where the run
+was made under an older one. The commits between a row's commit and the
+current tree change the settings of other units, the RTL of ``stn_sched``
+and the rows of the table, never the RTL, settings or rows of ``stn_enc``,
+whose run is the one of commit 1de3302. Slack is in ns, at 15.625 ns, after
+routing with the extracted parasitics. Setup is the worst setup slack and
+hold the worst hold slack at each corner. The slew and capacitance columns
+count the pins over the library limits after routing.
 
 .. list-table::
    :header-rows: 1
@@ -607,68 +607,77 @@ columns count the pins over the library limits after routing.
      - Utilization
      - Result
    * - ``stn_siso``
-     - a3d9b80
-     - 1.066, 3.127
-     - 0.309, 0.141
+     - ebd2ea5
+     - 1.157, 3.223
+     - 0.323, 0.145
      - 0, 0
      - 0, 0
-     - 36,146, 9
+     - 36,127, 9
      - 36%
-     - pass, 55 min with three threads
+     - pass, 1 h 1 min with two threads
+   * - ``stn_llrmem``
+     - dcf3a9f
+     - 0.306, 2.238
+     - 0.213, 0.034
+     - 0, 0
+     - 0, 0
+     - 12,291, 56
+     - 37%
+     - pass, 1 h 0 min with two threads
+   * - ``stn_dma``
+     - dcf3a9f
+     - 0.969, 2.663
+     - 0.132, 0.028
+     - 0, 0
+     - 0, 0
+     - 43,547, 4
+     - 38%
+     - pass, 1 h 11 min with three threads
+   * - ``stn_stop``
+     - ebd2ea5
+     - 0.781, 2.131
+     - 0.459, 0.189
+     - 0, 0
+     - 0, 0
+     - 81,728, 0
+     - 29%
+     - pass, 1 h 59 min with three threads
+   * - ``stn_csr``
+     - dcf3a9f
+     - 2.081, 4.693
+     - 0.262, 0.145
+     - 0, 0
+     - 0, 0
+     - 36,815, 1
+     - 40%
+     - pass, 1 h 12 min with three threads
    * - ``stn_ratedm``
-     - 1de3302
+     - ebd2ea5
      - 0.804, 2.051
      - 0.457, 0.083
      - 0, 0
      - 0, 0
      - 44,722, 0
      - 30%
-     - pass, 1 h 25 min with two threads
-   * - ``stn_stop``
-     - 1de3302
-     - 1.067, 2.349
-     - 0.461, -0.058
-     - 0, 0
-     - 0, 0
-     - 81,576, 0
-     - 29%
-     - fail, 1 h 32 min with three threads
-   * - ``stn_dma``
-     - db61e0f
-     - 1.095, 2.710
-     - 0.145, -0.116
-     - 0, 0
-     - 0, 1
-     - 43,101, 4
-     - 38%
-     - fail, 1 h 12 min with three threads
+     - pass, 1 h 14 min with two threads
    * - ``stn_sched``
-     - 1de3302
-     - 0.362, 1.741
-     - 0.457, -0.387
+     - d546c16
+     - 0.351, 1.754
+     - 0.462, 0.170
      - 0, 0
      - 0, 0
-     - 34,220, 0
-     - 50%
-     - fail, 1 h 45 min with three threads
-   * - ``stn_llrmem``
-     - 1de3302
-     - 0.462, 2.269
-     - 0.146, -0.061
-     - 0, 0
-     - 5, 0
-     - 11,935, 56
-     - 37%
-     - fail, 41 min with three threads
+     - 34,659, 0
+     - 45%
+     - pass, 59 min with four threads
    * - ``stn_qpp``
-     - 1de3302
-     - 0.649, 2.619
-     - 0.462, 0.081
+     - ebd2ea5
+     - 0.642, 2.610
+     - 0.463, 0.029
      - 0, 0
      - 0, 0
-     - 23,200, 0
+     - 23,192, 0
      - 36%
-     - pass, 50 min with three threads
+     - pass, 1 h 8 min with three threads
    * - ``stn_enc``
      - 1de3302
      - 0.801, 2.053
@@ -679,35 +688,22 @@ columns count the pins over the library limits after routing.
      - 39%
      - pass, 38 min with two threads
 
-``stn_siso``, ``stn_ratedm``, ``stn_qpp`` and ``stn_enc`` pass.
-``stn_stop``, ``stn_llrmem``, ``stn_dma`` and ``stn_sched`` meet setup and
-fail hold at the fast corner on outputs:
+Every unit passes. The thinnest margins are hold at the fast corner:
 
-* ``stn_stop`` by 0.058 ns on ``o_acc_hard_wr[3]`` and 0.020 ns on
-  ``o_verdict_crc[1]``.
-* ``stn_llrmem`` by 0.061 ns on ``o_acc_extr_wr[4]``, with five slew faults
-  of up to 0.71 ns against 0.60 ns at enable and address inputs of word-2
-  and word-1 macros.
-* ``stn_dma`` by 0.116 ns on ``o_wr_ready[2]``, which also has a path from
-  ``i_rst_n``, and one capacitance fault (0.07 pF on ``B_DOUT[13]`` of a
-  read-buffer macro, against 0.064 pF).
-* ``stn_sched`` by 0.387 ns on ``o_stop_hi_h[0]`` and on the other outputs
-  that start the chain through ``stn_stop`` and back (``o_stop_hi_h``,
-  ``o_stop_hd_changed``, ``o_stop_hi_buf``, ``o_stop_sign_count``). Their
-  rows ask them to settle by about 0.2 of the period, and after routing they
-  keep 0.5 to 1.0 ns of setup slack at the slow corner, less than the delay
-  cells they need. Its run at commit d3ed029, with the output margin on every
-  output, failed by 0.241 ns on ``o_stop_hi_h[1]``.
+* ``stn_dma`` keeps 0.028 ns on the path from ``i_rst_n`` to
+  ``o_wr_ready[1]``, a path from an input to an output that the output hold
+  margin does not cover, so its repair aimed at the flow's 0.2 ns alone.
+* ``stn_qpp`` keeps 0.029 ns on ``o_fwd_row[9]`` and ``stn_llrmem``
+  0.034 ns on ``o_acc_extr_wr[4]``, both paths from a register to an
+  output. In ``stn_llrmem`` the launching clock sat
+  1.29 ns after the edge in the estimate of the hold repair after clock-tree
+  synthesis and 0.56 ns after routing, and the path itself took 1.00 ns
+  against 0.65 ns, a gap of 1.08 ns that the 0.9 ns output margin and the
+  flow's 0.2 ns hold margin just cover. The setup slack of that port (0.54 ns
+  in the estimate) leaves no room for a larger margin.
 
-``stn_csr`` has no layout under the current budgets.
-
-The estimated parasitics of the hold repairs put the clock of a unit's
-registers 0.55 to 0.6 ns later than routing does at the fast corner, which
-the output hold margin makes up for where the output has setup room. A
-project parasitics file whose clock wires match the routed ones would take
-the place of that margin. Hold rows of their own for the nets of the chain
-between ``stn_sched`` and ``stn_stop``, with the inputs of ``stn_stop``
-taking the delay cells, would give the outputs of ``stn_sched`` room.
+A project parasitics file whose clock wires match the routed ones would
+take the place of the output hold margin. We have not built one.
 
 Runs under the budgets that did not pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -749,6 +745,26 @@ reached. None of them counts as sign-off.
   asked for 0.6 ns of delay they could not take, so the repair left the
   register paths of those outputs short as well. The margin is now a
   minimum delay from the registers alone.
+* With the output hold margin of 0.6 ns as a minimum delay from the
+  registers (commit 1de3302), ``stn_stop`` routed with -0.058 ns of hold on
+  ``o_acc_hard_wr[3]``, ``stn_llrmem`` with -0.061 ns on
+  ``o_acc_extr_wr[4]`` and five slew faults of up to 0.71 ns at enable and
+  address inputs of word-1 and word-2 macros, and ``stn_sched`` with
+  -0.387 ns on ``o_stop_hi_h[0]`` and the other outputs at the head of the
+  chain through ``stn_stop`` and back, whose rows asked them to settle by
+  about 0.2 of the period. The margin of 0.9 ns, the slew margin of
+  ``stn_llrmem`` and the register for the answer of ``stn_stop`` in
+  ``stn_sched`` came from these runs.
+* ``stn_sched`` at commit ebd2ea5, with that register, routed with
+  -0.122 ns of hold on ``o_stop_hi_done``, its one failing endpoint. The
+  output also had a path from ``i_llr_wr_idle``, which left the repair no
+  setup room for the delay cells of its register path, and the launching
+  clock sat 0.35 ns after the edge after routing, against 0.60 ns in the
+  estimate of the repair after global routing. The register for the idle
+  flag came from this run.
+* ``stn_sched`` at commit ebab3b6, at 35% core utilization, stopped in the
+  global route after the repair of setup and hold with GRT-0232
+  (congestion).
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
@@ -1547,21 +1563,21 @@ machine, so the model's values are carried to Icarus through files.
      - ``make gls-reset``
    * - netlist from X against the model, test ``gls`` with both soft-buffer
        errors and both resets in traffic
-     - 17,894 cycles, 9,294 bytes (1,957 of them of the two damaged soft
+     - 17,888 cycles, 9,294 bytes (1,957 of them of the two damaged soft
        buffers), 192 completion words, 21 directed reads and 10 address
        windows, none wrong, PASS
      - ``make gls-test``
    * - Icarus build and run of the reset test
-     - 0.4 min (3.5 GB) and 0.5 min (1.3 GB)
+     - 0.4 min (3.5 GB) and 0.4 min (1.3 GB)
      - ``make gls-reset``
    * - Icarus build and run of the netlist test
-     - 0.4 min (3.5 GB) and 13.2 min (1.4 GB)
+     - 0.5 min (3.5 GB) and 12.7 min (1.4 GB)
      - ``make gls-test``
 
 These rows come from ``make gls`` on the netlist of that same RTL, run
 right after ``make synth`` and ``make timing``, beside three layouts that
 kept the 8 cores busy. The replay ran at about 23 cycles a second, and the
-whole target took 17 minutes. ``make gls``
+whole target took 16 minutes. ``make gls``
 starts from the netlist of ``make synth`` and the built top-level testbench,
 and rebuilds them first when they are out of date.
 
@@ -1653,8 +1669,8 @@ macro areas are those of the Liberty files.
      - 1.194
      - 0.000
    * - ``stn_sched``
-     - 19,335
-     - 3,339
+     - 19,389
+     - 3,340
      - 0
      - 0.324
      - 0.000
@@ -1665,8 +1681,8 @@ macro areas are those of the Liberty files.
      - 0.001
      - 0.000
    * - Total
-     - 331,985
-     - 63,202
+     - 332,039
+     - 63,203
      - 100
      - 5.847
      - 4.522

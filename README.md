@@ -37,10 +37,12 @@ result status, buffer flag and sequencing fields. `stn_csr` is split into
 longer compares halting jobs, because at most one job halts dispatch before
 `RESUME`. `stn_stop_reader` resets its position and job fields. `stn_sched` ends a
 half-iteration on a QPP bank collision or a holding-register overflow one
-cycle after the fault is flagged. The port budgets of the layout units meet
-on every net between units and on every path through a unit (`make
-budgets`), and four of the nine units pass a layout under them (measured
-results, known issues). The block
+cycle after the fault is flagged, holds the sign-rule answer of `stn_stop`
+and the idle flag of `stn_llrmem` in registers, and allocates the next
+half-iteration a cycle after the barrier, so a half-iteration takes W + 51
+cycles. The port budgets of the layout units meet on every net between
+units and on every path through a unit (`make budgets`), and all nine units
+pass a layout under them (measured results). The block
 misses both energy targets (mean iterations and the saving of early state
 decision), and its other open points are the known issues below.
 
@@ -141,26 +143,25 @@ takes 2 to 15 minutes, depending on the load of the machine).
 | worst setup slack of the block at the slow corner before layout, and of the forward and backward ACS loops | 3.91 ns, 8.86 and 8.48 ns | at least 0 | `make timing` |
 | port budgets: nets between units and block ports, and paths through units | 4,680 net bits and 452 paths, none over budget; a gated clock pin -0.030 to 0.034 ns from the ungated ones | every net and path within its budget, gated pins within 0.078 ns | `make budgets` |
 | worst slack of a port path, every unit after the flow's synthesis, with the port budgets | 2.154 ns (`stn_sched`, `i_stop_out_done` to `read_pending_r` of its output stage) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
-| netlist from X: every control output known after reset, and the replay of test `gls` against the model | pass, and pass with 17,894 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
+| netlist from X: every control output known after reset, and the replay of test `gls` against the model | pass, and pass with 17,888 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
 
-Layouts by `make pnr UNIT=<unit>` (`stn_esd` inside `stn_siso`) under the
-current port budgets, slack in ns at the slow and fast corners after routing,
-at the commit named (implementation note, section "Layouts under the port
-budgets"). The paths between units are checked by `make budgets` on the
-budget table that every unit is signed off with, and no run times the
-assembled block after layout. `stn_csr` has no layout under these budgets.
-Earlier layouts, with 30% of the period on each side of every unit port, no
-longer count as sign-off.
+Layouts by `make pnr UNIT=<unit>` (`stn_esd` inside `stn_siso`), slack in
+ns at the slow and fast corners after routing, at the commit named and
+signed off against the current port budgets (implementation note, section
+"Layouts under the port budgets"). The paths between units are checked by
+`make budgets` on the budget table that every unit is signed off with, and
+no run times the assembled block after layout.
 
 | unit | commit | setup slack | hold slack | unrouted, router, slew, cap | result |
 | --- | --- | --- | --- | --- | --- |
-| `stn_siso` | a3d9b80 | 1.066, 3.127 | 0.309, 0.141 | 0, 0, 0, 0 | passes |
-| `stn_ratedm` | 1de3302 | 0.804, 2.051 | 0.457, 0.083 | 0, 0, 0, 0 | passes |
-| `stn_stop` | 1de3302 | 1.067, 2.349 | 0.461, -0.058 | 0, 0, 0, 0 | fails |
-| `stn_dma` | db61e0f | 1.095, 2.710 | 0.145, -0.116 | 0, 0, 0, 1 | fails |
-| `stn_sched` | 1de3302 | 0.362, 1.741 | 0.457, -0.387 | 0, 0, 0, 0 | fails |
-| `stn_llrmem` | 1de3302 | 0.462, 2.269 | 0.146, -0.061 | 0, 0, 5, 0 | fails |
-| `stn_qpp` | 1de3302 | 0.649, 2.619 | 0.462, 0.081 | 0, 0, 0, 0 | passes |
+| `stn_siso` | ebd2ea5 | 1.157, 3.223 | 0.323, 0.145 | 0, 0, 0, 0 | passes |
+| `stn_llrmem` | dcf3a9f | 0.306, 2.238 | 0.213, 0.034 | 0, 0, 0, 0 | passes |
+| `stn_dma` | dcf3a9f | 0.969, 2.663 | 0.132, 0.028 | 0, 0, 0, 0 | passes |
+| `stn_stop` | ebd2ea5 | 0.781, 2.131 | 0.459, 0.189 | 0, 0, 0, 0 | passes |
+| `stn_csr` | dcf3a9f | 2.081, 4.693 | 0.262, 0.145 | 0, 0, 0, 0 | passes |
+| `stn_ratedm` | ebd2ea5 | 0.804, 2.051 | 0.457, 0.083 | 0, 0, 0, 0 | passes |
+| `stn_sched` | d546c16 | 0.351, 1.754 | 0.462, 0.170 | 0, 0, 0, 0 | passes |
+| `stn_qpp` | ebd2ea5 | 0.642, 2.610 | 0.463, 0.029 | 0, 0, 0, 0 | passes |
 | `stn_enc` | 1de3302 | 0.801, 2.053 | 0.090, 0.059 | 0, 0, 0, 0 | passes |
 
 The energy rows count forward-metric and boundary-metric accesses together
@@ -194,8 +195,7 @@ The energy rows count forward-metric and boundary-metric accesses together
 | The netlist test runs early state decision at T = 60, and its CRC job reads back 3 decided-state words. | T = 80, S = 4 decided no stage in the first 50 K = 512 channels of its draw. | implementation note, "Netlist tests" |
 | The netlist replay runs no AXI error on the LLR read, decoded-bit write or encoder streams and no block above K = 512. | It checks what its jobs reach, and a K = 6,144 job would add about 5 minutes. | implementation note, "Netlist tests" |
 | The netlist test replays the inputs of the class-based testbench instead of running it. | A Verilator build of the netlist did not finish its front end in 43 minutes. | implementation note, "Netlist tests" |
-| `stn_stop`, `stn_llrmem`, `stn_dma` and `stn_sched` fail `make pnr` on hold at the fast corner, by 0.058, 0.061, 0.116 and 0.241 ns in their best runs, with setup met (`stn_llrmem` also with five macro-pin slew faults, `stn_dma` with one capacitance fault), and `stn_csr` has no layout under the current budgets, so release 1.1 is not marked. | The hold repairs work on an estimate that puts the clock 0.55 to 0.6 ns later than routing does, and outputs with little setup room, such as those of `stn_sched` that start the chain through `stn_stop` and back, cannot take the delay cells they need. | implementation note, "Layouts under the port budgets" |
-| The hold repairs are asked for 0.6 ns more hold on every path from a register to an output than the budget table asks. | The flow's estimated parasitics put the clock of a unit's registers 0.55 to 0.6 ns later than routing at the fast corner, and no project parasitics file corrects them. | implementation note, "Layout" |
+| The hold repairs are asked for 0.6 ns (0.9 ns in five units) more hold on every path from a register to an output than the budget table asks, and `stn_dma`, `stn_qpp` and `stn_llrmem` keep only 0.028 to 0.034 ns of hold slack at the fast corner. | The flow's estimated parasitics put the clock of a unit's registers 0.55 to 0.73 ns later than routing at the fast corner, and no project parasitics file corrects them. | implementation note, "Layout" and "Layouts under the port budgets" |
 | The port budgets assume a top-level clock tree that balances every unit clock pin and top-level flop to within 0.02 of the period, with clock buffers on the ungated branches in place of the engines' clock gates, and 0.03 of the period for the wiring of every net. | No top-level layout exists, and the units are laid out alone. | implementation note, "Constraints" |
 | `stn_siso` is laid out, and its port rows measured, as a middle engine, so the tail input of engine 3 has a row that no measured path backs. | One engine is laid out for all four. | implementation note, "Constraints" |
 | Two mutants are waived, and the removal of the neighbour-beta held flag of `stn_siso` is not proved. | The reasons are in `dv/mutants/waivers.tsv`, and the removal rests on simulation and an assertion. | mutant note, "Rows that left the table" |
