@@ -572,6 +572,10 @@ module stn_sched_decode
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start |-> i_llr_wr_idle && !wr_valid_r && (inflight_r == '0));
 
+  // The registered idle flag never lets a barrier pass an extrinsic still held in stn_llrmem
+  a_barrier_after_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) barrier |-> i_llr_wr_idle);
+
   a_outputs_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_fire |-> (state_r == DEC_RUN) && (out_left_r != '0));
