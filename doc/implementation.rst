@@ -705,6 +705,13 @@ Every unit passes. The thinnest margins are hold at the fast corner:
 A project parasitics file whose clock wires match the routed ones would
 take the place of the output hold margin. We have not built one.
 
+The pass rule does not count antenna violations. The final antenna check
+after detailed routing finds one net in ``stn_csr`` and one in
+``stn_llrmem`` (``drt_antennas.log``), left after the last of the five repair
+rounds that the flow allows, and none in ``stn_dma``, ``stn_stop``,
+``stn_siso``, ``stn_ratedm``, ``stn_sched`` and ``stn_qpp``. The report of
+the ``stn_enc`` run was not read again.
+
 Runs under the budgets that did not pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

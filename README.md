@@ -196,6 +196,7 @@ The energy rows count forward-metric and boundary-metric accesses together
 | The netlist replay runs no AXI error on the LLR read, decoded-bit write or encoder streams and no block above K = 512. | It checks what its jobs reach, and a K = 6,144 job would add about 5 minutes. | implementation note, "Netlist tests" |
 | The netlist test replays the inputs of the class-based testbench instead of running it. | A Verilator build of the netlist did not finish its front end in 43 minutes. | implementation note, "Netlist tests" |
 | The hold repairs are asked for 0.6 ns (0.9 ns in five units) more hold on every path from a register to an output than the budget table asks, and `stn_dma`, `stn_qpp` and `stn_llrmem` keep only 0.028 to 0.034 ns of hold slack at the fast corner. | The flow's estimated parasitics put the clock of a unit's registers 0.55 to 0.73 ns later than routing at the fast corner, and no project parasitics file corrects them. | implementation note, "Layout" and "Layouts under the port budgets" |
+| `stn_csr` and `stn_llrmem` keep one antenna violation each after routing. | The flow allows five antenna repair rounds after detailed routing, and the pass rule does not count antennas. | implementation note, "Layouts under the port budgets" |
 | The port budgets assume a top-level clock tree that balances every unit clock pin and top-level flop to within 0.02 of the period, with clock buffers on the ungated branches in place of the engines' clock gates, and 0.03 of the period for the wiring of every net. | No top-level layout exists, and the units are laid out alone. | implementation note, "Constraints" |
 | `stn_siso` is laid out, and its port rows measured, as a middle engine, so the tail input of engine 3 has a row that no measured path backs. | One engine is laid out for all four. | implementation note, "Constraints" |
 | Two mutants are waived, and the removal of the neighbour-beta held flag of `stn_siso` is not proved. | The reasons are in `dv/mutants/waivers.tsv`, and the removal rests on simulation and an assertion. | mutant note, "Rows that left the table" |
