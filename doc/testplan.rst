@@ -1995,11 +1995,11 @@ CI run
 ------
 
 ``.ci/run`` runs ``make -j8 lint test elab coverage formal mutants``. Its
-latest run was on a clean clone with an empty ``HOME``, on an eight-core
-machine with three layouts beside it, at the commit that gave ``stn_stop``
-its 25 um core margin, which holds the current RTL, tests and budget table.
-Every target passed, including the 37 mutant rows (33 killed, 2 proved
-equivalent, 2 waived), in 32 minutes. The commits after it change the
-layout settings, the constraint scripts of the layout flow and the
-documents, which no CI target reads.
+latest run was on a clean clone with an empty ``HOME``, on an idle
+eight-core machine, at the commit that added the assertion
+``a_barrier_after_writes`` to ``stn_sched_decode``, which holds the current
+RTL, tests and budget table. Every target passed in 13 minutes: 125
+top-level runs and the two listed known issues, 100% of lines and branches,
+27 formal tasks and the 37 mutant rows (33 killed, 2 proved equivalent, 2
+waived). The commits after it change the documents only.
 
