@@ -141,7 +141,7 @@ takes 2 to 15 minutes, depending on the load of the machine).
 | line and branch coverage of the RTL | 100.0% and 100.0% | at least 90% | `make coverage` |
 | mutant rows | 37: 33 killed, 2 proved equivalent, 2 waived | 30, at most 2 waived | `make mutants` |
 | worst setup slack of the block at the slow corner before layout, and of the forward and backward ACS loops | 3.91 ns, 8.86 and 8.48 ns | at least 0 | `make timing` |
-| port budgets: nets between units and block ports, and paths through units | 4,680 net bits and 452 paths, none over budget; a gated clock pin -0.030 to 0.034 ns from the ungated ones | every net and path within its budget, gated pins within 0.078 ns | `make budgets` |
+| port budgets: nets between units and block ports, and paths through units | 4,680 net bits and 451 paths, none over budget; a gated clock pin -0.030 to 0.034 ns from the ungated ones | every net and path within its budget, gated pins within 0.078 ns | `make budgets` |
 | worst slack of a port path, every unit after the flow's synthesis, with the port budgets | 2.154 ns (`stn_sched`, `i_stop_out_done` to `read_pending_r` of its output stage) | at least 1.5 ns | `make pnr-ports UNIT=<unit>` |
 | netlist from X: every control output known after reset, and the replay of test `gls` against the model | pass, and pass with 17,888 cycles, 9,294 bytes, 192 completion words and 21 register reads | pass | `make gls` |
 
